@@ -1,0 +1,671 @@
+.. ===========================================================================
+.. interface.rst : ports, registers and visible behaviour
+.. ===========================================================================
+
+=====================================
+Owerri-MBIST interface specification
+=====================================
+
+1 Overview
+==========
+
+Owerri-MBIST is an in-system memory BIST engine placed between two AXI4
+initiators and one DDR4 controller. It runs on one clock (``clk``, 320 MHz)
+with one synchronous, active-low block reset (``rst_n``). The traffic manager
+and the control CPU reach the controller through the block's two AXI4 slave
+ports. The BIST engine runs March programs on the controller's single x72
+channel through the same AXI4 master. Software programs the block over a
+32-bit APB slave and receives one level interrupt.
+
+Everything described here is seen at the ports and registers of ``ow_top``.
+The internal structure is described in the architecture document.
+
+2 Ports
+=======
+
+2.1 Clock, reset, APB and interrupt
+-----------------------------------
+
+The ports in the table below are in the ``clk`` domain. Every input is
+sampled on the rising edge of ``clk``.
+
+=================  =====  =====  ==============================================
+Port               Dir    Width  Description
+=================  =====  =====  ==============================================
+``clk``            in     1      Controller user-port clock, 320 MHz
+``rst_n``          in     1      Synchronous block reset, active low
+``apb_psel``       in     1      APB select
+``apb_penable``    in     1      APB enable
+``apb_pwrite``     in     1      APB write
+``apb_paddr``      in     16     APB byte address
+``apb_pwdata``     in     32     APB write data
+``apb_pstrb``      in     4      Ignored, every write is a whole word
+``apb_pprot``      in     3      Ignored
+``apb_prdata``     out    32     APB read data
+``apb_pready``     out    1      APB ready, low for wait states
+``apb_pslverr``    out    1      APB error
+``irq``            out    1      Level interrupt, ``IRQ_STATUS & IRQ_ENABLE``
+=================  =====  =====  ==============================================
+
+2.2 Mission slave ports
+-----------------------
+
+The two mission ports are full AXI4 slaves with 512-bit data and 4-bit IDs.
+Signal names are ``tm_axi_<signal>`` for the traffic manager and
+``cpu_axi_<signal>`` for the control CPU. Each port has the AW signals
+``awvalid awready awid awaddr awlen awsize awburst awlock awcache awprot
+awqos``, the W signals ``wvalid wready wdata wstrb wlast``, the B signals
+``bvalid bready bid bresp``, the AR signals named like AW, and the R signals
+``rvalid rready rid rdata rresp rlast``. Addresses are 40 bits.
+
+2.3 Controller master port
+--------------------------
+
+The controller port ``ddr_axi_<signal>`` is an AXI4 master with the same
+signals as a mission port, 9-bit IDs, and the user signals in the table below.
+
+================  =====  =====  ==============================================
+Port              Dir    Width  Description
+================  =====  =====  ==============================================
+``ddr_axi_awuser`` out   1      Raw flag, set on BIST writes
+``ddr_axi_wuser``  out   64     Check-byte lanes of a BIST write
+``ddr_axi_aruser`` out   1      Raw flag, set on BIST reads
+``ddr_axi_ruser``  in    64     Check-byte lanes of a read in raw mode
+================  =====  =====  ==============================================
+
+A downstream ID is a 2-bit source followed by a 7-bit local ID. Source 0 is
+the BIST, 1 the traffic manager and 2 the CPU. A mission ID is placed in the
+low 4 bits of the local ID with the upper 3 bits zero. Source 3 is unused.
+
+BIST requests are single 64-byte beats (``len`` 0, ``size`` 6, ``burst``
+INCR, ``lock``, ``cache``, ``prot`` and ``qos`` zero, ``wstrb`` all ones,
+``wlast`` one, raw flag one). Mission requests are passed with every field
+unchanged except the ID prefix, with the raw flag and ``wuser`` zero.
+
+2.4 Burst word layout
+---------------------
+
+One AXI beat on the controller port is one BL8 burst of 576 bits: eight DDR
+beats of 72 DQ lanes. DQ lanes 0 to 63 are data lanes and lanes 64 to 71 are
+check-byte lanes. Bit ``D[b][d]`` of DDR beat ``b`` (0 to 7) and lane ``d``
+(0 to 71) travels as shown in the table below.
+
+==================  ========================================
+Lane                Bit on the bus
+==================  ========================================
+``d`` < 64          ``wdata[64*b + d]``, ``rdata[64*b + d]``
+``d`` >= 64         ``wuser[8*b + d - 64]``, ``ruser[8*b + d - 64]``
+==================  ========================================
+
+Within a row, burst column ``c`` and DDR beat ``b`` are DRAM column
+``8*c + b``.
+
+3 Reset
+=======
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low, every
+valid and ready output of the block is low, so no port accepts a transfer, and
+``irq`` is low. In the first cycle after ``rst_n`` rises every port may
+transfer. Every register returns to its reset value, the failure log is empty
+and every counter is zero. RAM contents other than the log's record count are
+not reset.
+
+The block keeps no memory of transactions accepted before the reset. The
+controller, both mission initiators and the block must be reset together, each
+held in reset until all are, because a response to a transaction from before
+the reset would otherwise be delivered as the response to a new one with the
+same ID, and W beats still owed to the controller would be taken as the data
+of a new write.
+
+The BIST soft reset (``CTRL.SOFT_RESET``) is the only partial reset and is
+described in section 7.4.
+
+4 Registers
+===========
+
+4.1 Access rules
+----------------
+
+Registers are 32 bits wide at word-aligned byte offsets. Every access
+completes without wait states, except reads in the failure map's address set
+(section 4.3), which hold ``apb_pready`` low until the data is available,
+at most 8 cycles. ``apb_pslverr`` is asserted, and a write has no effect, in
+the cases below.
+
+- The address is not in the register map.
+- The register is read-only and the access is a write.
+- The write is to a register marked *locked* while ``STATUS.BUSY`` is set.
+- The write sets ``CTRL.START`` while ``STATUS.BUSY`` or
+  ``STATUS.SRST_BUSY`` is set.
+- The write sets ``MODE`` to 3 or a port weight to 0 or above 4.
+
+Reserved bits read as zero and are ignored on write.
+
+4.2 Register map
+----------------
+
+The registers are listed in the table below. *Locked* registers cannot be
+written while the BIST is busy.
+
+======  ===================  ======  ===========  ================================
+Offset  Name                 Access  Reset        Fields
+======  ===================  ======  ===========  ================================
+0x000   ID                   RO      0x4F574D42   Block identifier
+0x004   CTRL                 WO      0            [0] START, [1] ABORT,
+                                                  [2] SOFT_RESET, [3] CLASSIFY
+0x008   MODE                 RW, L   1            [1:0] 0 offline, 1 online,
+                                                  2 diagnostic
+0x00C   STATUS               RO      0            see 4.4
+0x010   IRQ_STATUS           W1C     0            see 4.5
+0x014   IRQ_ENABLE           RW      0            same bits as IRQ_STATUS
+0x018   DIAG                 RW, L   0            [5:0] instruction looped in
+                                                  diagnostic mode
+0x020   SEED_LO              RW, L   0            seed [31:0]
+0x024   SEED_HI              RW, L   0            seed [63:32]
+0x028   BG_WORD0             RW, L   0            background DQ word [31:0]
+0x02C   BG_WORD1             RW, L   0            background DQ word [63:32]
+0x030   BG_WORD2             RW, L   0            [7:0] background DQ word
+                                                  [71:64]
+0x034   GEOM_ROW             RW, L   0x1FFFF      [16:0] last row
+0x038   GEOM_BANK            RW, L   0x3337F      [6:0] last column,
+                                                  [9:8] last bank,
+                                                  [13:12] last bank group,
+                                                  [17:16] last rank
+0x040   RANGE\ *r*\ _ROW_FIRST RW, L 0            [16:0], *r* = 0..3 at
+                                                  0x040 + 16 *r*
+0x044   RANGE\ *r*\ _ROW_LAST  RW, L 0            [16:0]
+0x048   RANGE\ *r*\ _COL       RW, L 0            [6:0] first, [22:16] last
+0x04C   RANGE\ *r*\ _BANK      RW, L 0            [1:0] first rank,
+                                                  [5:4] first bank group,
+                                                  [9:8] first bank,
+                                                  [17:16] last rank,
+                                                  [21:20] last bank group,
+                                                  [25:24] last bank
+0x080   MAP\ *n*             RW, L   see 5.2      *n* = 0..7 at 0x080 + 4 *n*,
+                                                  byte *k* [5:0] selects the
+                                                  AXI bit of physical bit 4 *n*
+                                                  + *k*
+0x0A0   PORT_WEIGHT          RW      0x101        [2:0] traffic manager,
+                                                  [10:8] CPU, each 1 to 4
+0x0A4   SHARE                RW      0            [7:0] BIST share in 1/256
+0x0A8   STORM                RW, L   0            [7:0] lane, [15:8] row,
+                                                  [23:16] column threshold,
+                                                  0 disables
+0x0AC   BITMAP_BASE          RW, L   0            [16:0] first row,
+                                                  [25:24] rank
+0x0C0   LOG_COUNT            RO      0            [8:0] records in the log
+0x0C4   LOG_DROPPED          RO      0            records dropped while full
+0x0C8   SUPPRESSED           RO      0            failing reads not logged
+0x0CC   READ_ERR_COUNT       RO      0            BIST reads with an error
+                                                  response
+0x0D0   WRITE_ERR_COUNT      RO      0            BIST writes with an error
+                                                  response
+0x0D4   WERR_ADDR_LO         RO      0            first failing write, address
+                                                  [31:0]
+0x0D8   WERR_ADDR_HI         RO      0            [7:0] address [39:32]
+0x0DC   WERR_INFO            RO      0            [6:0] BIST ID, [9:8] BRESP,
+                                                  [31] valid
+0x0E0   STRAY_COUNT          RO      0            responses dropped as stray
+0x0E4   VIOL_COUNT           RO      0            mission requests refused in a
+                                                  window
+0x0E8   VIOL_ADDR_LO         RO      0            first refused address [31:0]
+0x0EC   VIOL_ADDR_HI         RO      0            [7:0] address [39:32]
+0x0F0   BITMAP_OVF           RO      0            fails outside the bitmap
+                                                  window
+0x0F4   READ_COUNT           RO      0            BIST reads returned
+0x0F8   FAIL_COUNT           RO      0            BIST reads with a data fail
+0x100   WINDOW\ *w*\ _CTRL   RW      0            *w* = 0..3 at 0x100 + 16 *w*,
+                                                  [0] valid, [5:4] rank
+0x104   WINDOW\ *w*\ _FIRST  RW      0            [16:0] first row
+0x108   WINDOW\ *w*\ _LAST   RW      0            [16:0] last row
+0x140   WINDOW_COMMIT        WO      0            any write commits the shadow
+                                                  windows
+0x144   WINDOW_STATUS        RO      0            [3:0] active valid bits,
+                                                  [7:4] windows held closed,
+                                                  [8] drain busy
+0x200   DQ_COUNT\ *d*        RO      0            *d* = 0..71 at 0x200 + 4 *d*,
+                                                  [15:0]
+0x400   COL_COUNT\ *c*       RO      0            *c* = 0..127 at 0x400 + 4 *c*,
+                                                  [15:0]
+0x600   ROW_KEY\ *e*         RO      0            *e* = 0..15 at 0x600 + 8 *e*,
+                                                  [22:0] row key, [31] valid
+0x604   ROW_FAILS\ *e*       RO      0            [15:0] failing reads
+0x800   PROG\ *i*\ _LO       RW, L   undefined    *i* = 0..63 at 0x800 + 8 *i*,
+                                                  instruction [31:0]
+0x804   PROG\ *i*\ _HI       RW, L   undefined    instruction [63:32]
+0x1000  LOG\ *n*\ _W\ *k*    RO      undefined    *n* = 0..255, *k* = 0..7 at
+                                                  0x1000 + 32 *n* + 4 *k*,
+                                                  record bits [32k+31:32k]
+0x4000  BITMAP\ *j*          RO      undefined    *j* = 0..2047, bitmap words
+======  ===================  ======  ===========  ================================
+
+Every counter register is 32 bits and saturates unless its width is given.
+The window, bitmap and classification registers exist in the map. Their
+function is listed in the known issues where it is not yet built.
+
+4.3 Failure map address set
+---------------------------
+
+Reads of 0x0C0 to 0x0DC, 0x0F0 to 0x0F8, 0x200 to 0x6FC, 0x1000 to 0x2FFC and
+0x4000 to 0x5FFC are served by the failure map. A log word read while the log
+RAM is being written waits for the write to finish.
+
+4.4 STATUS
+----------
+
+The STATUS fields are listed in the table below.
+
+========  =================  ====================================================
+Bits      Field              Meaning
+========  =================  ====================================================
+[3:0]     STATE              0 idle, 1 waiting for mission drain, 2 running,
+                             3 aborting, 4 done, 5 aborted, 6 program error,
+                             7 fatal, 8 stopping
+[4]       BUSY               STATE is 1, 2, 3 or 8
+[5]       SRST_BUSY          soft reset waiting for BIST responses
+[6]       LOG_FULL           256 records in the log
+[7]       BITMAP_OVERFLOW    a fail fell outside the bitmap window
+[11:8]    ERROR              see below
+[21:16]   ERROR_INDEX        instruction index of a program error
+[22]      DRAIN_BUSY         a window commit is draining
+[23]      CLASSIFY_BUSY      the classifier is reading the log
+========  =================  ====================================================
+
+The error codes are listed in the table below.
+
+====  =================  =======================================================
+Code  Name               Cause
+====  =================  =======================================================
+0     NONE
+1     OPCODE             unknown opcode, or execution past instruction 63
+2     EMPTY_ELEMENT      element op count 0 or above 6
+3     LOOP               loop count 0, last index not above the loop's own,
+                         nesting deeper than four, or an inner loop ending
+                         after its outer loop
+4     RANGE              a range field with first above last, or last above
+                         the geometry
+5     WINDOW             online or diagnostic element range not inside one
+                         active window
+6     MAP                start refused by the map check
+7     STRAY              response with an unused source or an ID that is not
+                         outstanding
+8     OUTSIDE            BIST request outside the closed windows
+9     WINDOW_CHANGE      a commit changed or removed a window in use
+====  =================  =======================================================
+
+4.5 Interrupts
+--------------
+
+The interrupt bits of IRQ_STATUS and IRQ_ENABLE are listed in the table below.
+A bit is set by its event and cleared by writing one to it.
+
+====  ================  =========================================================
+Bit   Name              Event
+====  ================  =========================================================
+0     DONE              STATE enters done or aborted
+1     PROG_ERROR        STATE enters program error
+2     FATAL             STATE enters fatal
+3     LOG_FULL          the 256th record is written
+4     VIOLATION         a mission request is refused inside a window
+5     MAP_ERROR         start refused by the map check
+6     BITMAP_OVF        the first fail outside the bitmap window
+7     WRITE_ERROR       the first BIST write error response of a run
+====  ================  =========================================================
+
+5 Addresses
+===========
+
+5.1 Physical address
+--------------------
+
+A physical address has the fields in the table below, packed into 30 bits in
+this order from the least significant bit.
+
+==========  =====  ==========
+Field       Width  Bits
+==========  =====  ==========
+column      7      [6:0]
+row         17     [23:7]
+bank        2      [25:24]
+bank group  2      [27:26]
+rank        2      [29:28]
+==========  =====  ==========
+
+The column is a burst column (BL8). The row key of a physical address is the
+23-bit value {rank, bank group, bank, row}.
+
+5.2 Address map
+---------------
+
+Each physical bit *i* has a 6-bit select in MAP, the AXI address bit that
+carries it. The encoder sets AXI bit ``sel[i]`` to physical bit *i* and every
+unselected AXI bit to zero, and the decoder takes physical bit *i* from AXI
+bit ``sel[i]``. The reset map is listed in the table below.
+
+==========  ================
+Field       AXI bits
+==========  ================
+column      [12:6]
+bank group  [14:13]
+bank        [16:15]
+row         [33:17]
+rank        [35:34]
+==========  ================
+
+The map check refuses START when a select is below 6 or above 39, when two
+selects are equal, or when a rank or row select is below 12. A mission burst,
+which never crosses 4 KB, therefore lies wholly in one rank and row.
+
+6 Programs
+==========
+
+6.1 Instructions
+----------------
+
+The program store holds 64 instructions of 64 bits, run from index 0. Bits
+[63:60] hold the opcode. The formats are listed in the table below.
+
+===========  ======  ===========================================================
+Opcode       Value   Fields
+===========  ======  ===========================================================
+END          0       none
+ELEMENT      1       [1:0] range, [2] down, [4:3] fast axis (0 column, 1 row,
+                     2 bank group), [7:5] background, [10:8] op count,
+                     [11+2k] op *k* write, [12+2k] op *k* invert, *k* = 0..5
+LOOP         2       [5:0] last instruction of the body, [31:16] count
+HAMMER       3       [16:0] row A, [33:17] row B, [35:34] bank,
+                     [37:36] bank group, [39:38] rank, [59:40] pair count
+PAUSE        4       [31:0] cycles
+===========  ======  ===========================================================
+
+Backgrounds are 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe and
+4 keyed. Other values are treated as solid.
+
+6.2 Element walk
+----------------
+
+An element visits every physical address of its range once. A range gives a
+first and last value for each field and the walk covers every combination.
+The fields are nested as listed in the table below, fastest first.
+
+==============  ============================================
+Fast axis       Nesting, fastest first
+==============  ============================================
+0 column        column, bank group, bank, row, rank
+1 row           row, column, bank group, bank, rank
+2 bank group    bank group, bank, column, row, rank
+==============  ============================================
+
+In the up order each field counts from first to last and carries into the
+next. The down order is the exact reverse of the up order.
+
+Each visit is a step that performs the element's ops on that address in op
+order. An op is a read or a write of the element's background, inverted when
+its invert bit is set.
+
+6.3 Loops
+---------
+
+A LOOP at index *i* runs instructions *i*\ +1 to ``last`` ``count`` times in
+all and then continues after ``last``. Loops nest up to four deep, and an
+inner loop must end at or before its outer loop's last instruction. The
+iteration number recorded in the log is the iteration of the innermost loop
+in progress, from 0, modulo 2048. Outside any loop it is 0.
+
+6.4 Hammer and pause
+--------------------
+
+HAMMER reads column 0 of row A and row B of one bank alternately, starting
+with row A, for ``pair count`` pairs. Each hammer read is issued only after the
+previous hammer read has returned, so the controller never holds two hammer
+reads to reorder into one activation. Hammer reads are not compared.
+
+PAUSE waits until every earlier op has its response and then for ``cycles``
+more cycles with no BIST traffic.
+
+6.5 Program errors
+------------------
+
+Each instruction is checked when it is reached. An instruction that fails a
+check of section 4.4 emits no step. The ops already issued complete, then
+STATE becomes program error with ERROR and ERROR_INDEX set, and IRQ
+PROG_ERROR is raised.
+
+6.6 Diagnostic mode
+-------------------
+
+In diagnostic mode START runs the ELEMENT at index DIAG again and again until
+ABORT. The iteration number counts the repeats modulo 2048.
+
+7 Run control
+=============
+
+7.1 Modes
+---------
+
+MODE selects the behaviour listed in the table below. It can be changed only
+while the BIST is not busy.
+
+===========  ===========================================  ======================
+Mode         BIST                                         Mission requests
+===========  ===========================================  ======================
+offline      owns the channel once every mission          SLVERR
+             transaction forwarded before has completed
+online       runs inside the active windows at its share  forwarded, DECERR
+                                                          inside a window
+diagnostic   loops one element inside an active window    as online
+===========  ===========================================  ======================
+
+7.2 Start, done and abort
+-------------------------
+
+START clears the failure log, every failure-map counter and the storm state,
+then checks the map. A map error refuses the start. In offline mode STATE is
+1 until no mission transaction is outstanding and then 2. The run ends at END
+once every op has its response and every compare is logged, with STATE done.
+
+ABORT stops new steps and drops ops not yet issued. Every write whose AW was
+issued also has its W beat issued, every outstanding response is awaited, and
+reads that return meanwhile are compared and logged. STATE then becomes
+aborted. ABORT while not busy has no effect.
+
+7.3 Fatal errors
+----------------
+
+A response with an unused source or an ID that is not outstanding, or a BIST
+request outside the closed windows, is a fatal error. The BIST stops at once
+without waiting for responses, STATE becomes fatal and IRQ FATAL is raised.
+Only a soft reset or a block reset leaves the fatal state. A stray response is
+dropped and counted in STRAY_COUNT and is never passed to any port.
+
+7.4 Soft reset
+--------------
+
+A write of CTRL.SOFT_RESET returns the sequencer, issue, compare and the
+failure map's control state to reset in the next cycle. STATE becomes idle,
+the log becomes empty and the counters are cleared. BIST responses that
+arrive afterwards are consumed and dropped without being counted as stray.
+STATUS.SRST_BUSY stays set, and START is refused, until no BIST ID is
+outstanding. Mission traffic is not affected. A controller that never answers
+leaves SRST_BUSY set until the block reset.
+
+8 Data and compare
+==================
+
+8.1 Data generator
+------------------
+
+Write data and expected read data are the same function of the seed *S*
+(64 bits), the background word *Q* (72 bits), the physical address *p*, the
+background *g* and the op's invert bit *v*. Neither the element nor the loop
+iteration enters it. Bit ``D[b][d]`` is given in the table below, then
+inverted when *v* is set. ``row0`` is bit 0 of the row and ``b0`` is bit 0 of
+the DDR beat.
+
+==============  ========================================
+Background      ``D[b][d]``
+==============  ========================================
+solid           ``Q[d]``
+checkerboard    ``Q[d] ^ row0 ^ b0``
+row stripe      ``Q[d] ^ row0``
+column stripe   ``Q[d] ^ b0``
+keyed           ``K[72*b + d]``
+==============  ========================================
+
+The keyed word *K* is 576 bits, nine 64-bit lanes ``K[64*j +: 64]`` for *j*
+= 0 to 8. Each lane is computed with 64-bit wrapping addition, left rotation
+``rotl`` and exclusive or as follows.
+
+1. ``x = S ^ p``, with *p* zero-extended to 64 bits.
+2. ``y = {S[31:0], S[63:32]} ^ 0x9E3779B97F4A7C15 ^ {8{j[7:0]}}``.
+3. For the rotations ``r`` = 13, 29, 41 and 7 in turn: ``x = x + y``, then
+   ``y = rotl(y, r) ^ x``.
+4. The lane is ``x ^ y``.
+
+8.2 Compare
+-----------
+
+For each returned BIST read with an OKAY response, the fail bit
+``F[b][d]`` is the exclusive or of the expected and the returned bit. The
+read's masks are defined in the table below.
+
+=============  ==============================================================
+Mask           Definition
+=============  ==============================================================
+DQ mask        bit *d* set when ``F[b][d]`` is set for some *b*
+beat mask      bit *b* set when ``F[b][d]`` is set for some *d*
+lane qualifier bit *d* set when ``F[b][d]`` is set for some *b* in which at
+               most two lanes fail
+=============  ==============================================================
+
+A read with a non-OKAY response is not compared and has zero masks. Hammer
+reads are counted but not compared.
+
+9 Failure map
+=============
+
+9.1 Log records
+---------------
+
+The log holds up to 256 records of 256 bits in read-return order, where the
+order is that of the BIST read responses on ``ddr_axi_r``. The record fields
+are listed in the table below.
+
+==========  =============  =====================================================
+Bits        Field          Meaning
+==========  =============  =====================================================
+[1:0]       TYPE           0 data fail, 1 read error response
+[3:2]       RESP           RRESP of the read
+[4]         ROW_STORM      this read took its row over the row threshold
+[5]         COL_STORM      this read took its column over the column threshold
+[11:6]      ELEMENT        instruction index of the element
+[14:12]     OP             op index within the element
+[25:15]     ITERATION      loop iteration, section 6.3
+[28:26]     CLASS          0 unclassified, 1 cell, 2 row, 3 column, 4 DQ,
+                           5 bank
+[61:32]     ADDRESS        physical address, section 5.1
+[71:64]     BEAT_MASK
+[143:72]    DQ_MASK
+[215:144]   STORM_LANES    lanes that this read took over the lane threshold
+others      reserved, 0
+==========  =============  =====================================================
+
+9.2 Counting and logging
+------------------------
+
+Reads are processed one at a time in read-return order. Every returned read
+increments READ_COUNT. A read with an error response increments
+READ_ERR_COUNT and is logged as a type 1 record. A passing read has no other
+effect. A failing read (a data fail) is processed in the steps below with the
+lane, row and column thresholds *TL*, *TR* and *TC*, where 0 disables a
+threshold.
+
+1. FAIL_COUNT increments. DQ_COUNT\ *d* increments for each set bit *d* of
+   the DQ mask, and COL_COUNT of the read's column increments. These counters
+   saturate at 0xFFFF.
+2. For each lane *d* whose lane qualifier bit is set and that is not yet
+   masked, the lane's storm count increments. A lane whose storm count
+   becomes *TL* is a new storm lane and is masked from the next read on.
+3. The row table is searched for the read's row key. A hit increments that
+   entry's count. A miss takes the lowest free entry with count 1, and when
+   all 16 entries are in use the row is not tracked. The row was in a storm
+   before this read when it is tracked and its count before the increment was
+   at least *TR*. The read is a new row storm when the count becomes *TR*.
+4. The column was in a storm before this read when its COL_COUNT before the
+   increment was at least *TC*. The read is a new column storm when COL_COUNT
+   becomes *TC*.
+5. The read is logged when it has a new storm lane, a new row storm or a new
+   column storm, or when its DQ mask has a lane not masked before this read
+   and neither its row nor its column was in a storm. Otherwise SUPPRESSED
+   increments.
+
+A logged record is written at index LOG_COUNT when LOG_COUNT is below 256,
+and LOG_COUNT increments. When it reaches 256, STATUS.LOG_FULL and IRQ
+LOG_FULL are set. A record that finds the log full is dropped and
+LOG_DROPPED increments.
+
+9.3 Write errors
+----------------
+
+A BIST write whose B response is not OKAY increments WRITE_ERR_COUNT. The
+first of a run is captured in WERR_ADDR and WERR_INFO and raises IRQ
+WRITE_ERROR. Write errors never write the log.
+
+10 Ordering
+===========
+
+10.1 BIST traffic
+-----------------
+
+Every BIST read returns the data of the last BIST write to its address in
+program order, with the controller free to reorder across IDs and between
+reads and writes. The block guarantees this as follows, so the controller
+never sees a read and a write to one address outstanding together.
+
+- The ops of one step issue in op order. A read is issued after every earlier
+  write of its step has its B response, and a write after every earlier op of
+  its step has its response.
+- At a pass boundary (next element, next loop iteration, diagnostic repeat,
+  hammer, pause or end), when either pass contains a write, the first step of
+  the new pass waits until every op of the old pass has its response.
+- In an element with both reads and writes, the ops of a step are issued
+  only after every earlier step of the element with the same row key has all
+  its responses. Coupling between cells of one row is therefore seen in
+  program order. Steps on different rows overlap.
+
+Steps on different addresses are otherwise independent and their ops may
+reach the controller in any order, so the log is in read-return order and not
+in program order.
+
+10.2 Mission traffic
+--------------------
+
+Responses of one port and ID are returned in request order, including local
+error responses, on both R and B. Read beats of different IDs may be
+interleaved on a mission port's R channel. W beats are sent to the controller
+in the order in which their AW requests were granted. The order between
+requests of different ports, or of different IDs, is free.
+
+10.3 Arbitration and wait bound
+-------------------------------
+
+AR and AW each have an arbiter between the BIST and the two mission ports.
+The mission ports share each arbiter by weighted round robin, a port taking
+up to its PORT_WEIGHT grants in a row while the other port waits. While a
+mission request waits on a channel the BIST is never granted twice in a row
+on that channel. A mission write takes part in AW arbitration once its first
+W beat is at the port.
+
+A mission request at the head of its port is granted within 12 cycles,
+counting only cycles in which the controller's ready is high on that channel
+and, for AW, the write-order queue of 16 bursts has room. A request answered
+locally with an error counts as granted when the local responder accepts it.
+
+10.4 Local error responses
+--------------------------
+
+A refused mission request is answered by the block with SLVERR in offline
+mode or DECERR inside a window, as one B, or as ``len``\ +1 R beats with
+``rlast`` on the last. The answer takes its place among the responses of its
+port and ID in request order. The local R beats may be interleaved with
+controller read beats of other IDs at any beat boundary.

@@ -1,0 +1,18 @@
+// ============================================================================
+// ow_fwdec_if.sv : rank and row decode of mission addresses for the firewall
+// ============================================================================
+
+// Lanes: 0 traffic manager AR, 1 traffic manager AW, 2 CPU AR, 3 CPU AW.
+// Combinational through the map decoder.
+interface ow_fwdec_if;
+  import ow_pkg::*;
+
+  localparam int unsigned LANES = 4;
+
+  logic [LANES-1:0][AXI_ADDR_W-1:0] addr;
+  logic [LANES-1:0][RANK_W-1:0]     rank;
+  logic [LANES-1:0][ROW_W-1:0]      row;
+
+  modport share(output addr, input rank, input row);
+  modport map(input addr, output rank, output row);
+endinterface
