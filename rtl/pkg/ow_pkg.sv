@@ -212,6 +212,10 @@ package ow_pkg;
     ERR_WINDOW_CHG   = 4'd9
   } error_e;
 
+  // Data generator: input register and one mixing round a stage
+  localparam int unsigned MIX_ROUNDS      = 4;
+  localparam int unsigned DATAGEN_LATENCY = MIX_ROUNDS + 1;
+
   // ==========================================================================
   // Step: sequencer to address map to issue
   // ==========================================================================
