@@ -1,0 +1,277 @@
+.. ===========================================================================
+.. architecture.rst : block structure, ordering and budgets
+.. ===========================================================================
+
+==========================
+Owerri-MBIST architecture
+==========================
+
+1 Structure
+===========
+
+The block runs on one 320 MHz clock (3.125 ns). Seven units are connected
+through SystemVerilog interfaces with modports, and the top level ``ow_top``
+has flat ports. The units are listed in the table below.
+
+========  ====================================================================
+Unit      Contents
+========  ====================================================================
+ow_regs   APB slave, control and status, interrupt, program store, windows,
+          address map and its check, forwarding of failure-map reads
+ow_seq    Program execution, the address walk at one step a cycle, run state
+ow_addr   Map encoder for steps, decoder for read returns and for the firewall
+ow_issue  Contexts, per-step op order, fences, pickers, ID free lists, read
+          and write trackers, write data generation and the AW/W fork
+ow_cmp    Expected data regeneration and the 576-bit compare
+ow_fmap   Counters, storm summaries, row table and the 256-record log
+ow_share  ID prefixing, arbitration, write order, in-flight tracking, local
+          error responses, modes and the BIST soft reset
+========  ====================================================================
+
+The BIST path runs from ow_seq through the ow_addr encoder and ow_issue to
+ow_share and the controller. Read data returns through ow_share and ow_issue
+(tracker read), the ow_addr decoder, ow_cmp and ow_fmap. The return path never
+stalls, so each of its stages accepts one read a cycle.
+
+::
+
+   APB ─► ow_regs ─► configuration, commands and status for every unit
+
+   ow_seq ─step─► ow_addr ─step─► ow_issue ─AR, AW, W─► ow_share ─► controller
+                                   │    ▲                 │  ▲  ▲
+                     read return ◄─┘    └──── R, B ───────┘  │  │
+                         │                                   │  │
+                   ow_addr decode ─► ow_cmp ─► ow_fmap       │  │
+                                         traffic manager ────┘  │
+                                         control CPU ───────────┘
+
+2 Channels and library
+======================
+
+Every channel is valid/ready, which is the valid/stop protocol of "Synthesis
+of synchronous elastic architectures" (section "The protocol") with stop equal
+to not ready. The library provides the three controllers of that reference
+and the storage around them, as listed in the table below.
+
+=============  =============================================================
+Module         Function
+=============  =============================================================
+ow_eb          Elastic buffer with two slots on flops, registered valid and
+               ready, one token a cycle
+ow_fork        Eager fork, each branch takes the token on its own
+ow_join        Join, output valid when every input is valid
+ow_fifo        Flop FIFO with occupancy
+ow_ram_1r1w    1R1W RAM wrapper, fakeregfile_128x64 tiles above 4,096 bits
+ow_ram_sp      Single-port RAM wrapper, fakeram7_256x256 for the log
+=============  =============================================================
+
+The reference shows that a buffer on flip-flops needs two slots to hold the
+data already sent while a stop travels back, so ow_eb keeps both its ready
+and its valid in flops and loses no cycle.
+
+Bound checker modules carry the reference's formal model as concurrent
+assertions: persistency on every channel (valid held and data stable while
+stopped), the invariant rd ≤ wr ≤ rd + k on every queue, and bounded forward
+and backward latency where the unit gives a bound.
+
+3 BIST request path
+===================
+
+3.1 Sequencer and walk
+----------------------
+
+ow_seq fetches an instruction through a registered read port of the program
+store and runs it. An element emits one step a cycle. A step carries the
+physical address, the element's ops with their background and invert bits,
+the element index, the loop iteration and two ordering bits: ``fence`` on the
+first step of a pass where either side of the boundary writes, and
+``row_order`` on every step of an element that both reads and writes. The
+walk counts five fields between their first and last values, nested as the
+fast axis selects. The down order runs every counter from last to first and
+is the exact reverse of the up order.
+
+3.2 Ordering rules
+------------------
+
+The controller reorders across IDs and AXI orders nothing between reads and
+writes, so ow_issue keeps program order per address by three rules.
+
+1. The ops of one step issue in op order. A read waits until every earlier
+   write of its step has its B response, a write until every earlier op of
+   its step has its response. Consecutive reads of a step may be in flight
+   together.
+2. A fenced step waits until the unit is empty: every context free, the write
+   data pipeline and fork empty and both trackers empty. Counting only issued
+   ops is not enough, because a context can still hold an unissued write whose
+   read has returned.
+3. A ``row_order`` step waits until no earlier ``row_order`` step with the
+   same row key ({rank, bank group, bank, row}) holds a context. Such steps
+   keep their context until their last response, so a coupling fault between
+   columns of one row is seen in program order. Walks with the row fastest
+   still overlap steps.
+
+One pass of an element visits each address once, so steps of one pass never
+share an address, and rules 1 and 2 give read after write, write after read
+and write after write per address.
+
+3.3 Issue
+---------
+
+Each step takes one of 64 contexts. An AR picker and an AW picker each take
+one ready op a cycle in round-robin order. A read takes one of 128 IDs and a
+write one of 64, and an ID returns to its free list with its response. The
+read tracker (one ``read_tag_t`` of 64 bits per ID) is a 128 × 64 1R1W RAM,
+written at issue and read when R arrives. The write tracker is in flops.
+
+A context is freed when its last op is picked, except for ``row_order``
+steps, which are freed by their last response. The tracker entry records
+whether its op freed the context, and the response of such an op updates no
+context, because the context can already belong to a later step.
+
+A picked write reserves a place in the fork before it enters the data
+generator, whose fixed latency has no stall. The fork offers AW and W
+independently and retires the entry when both have been taken.
+
+3.4 Data and compare
+--------------------
+
+One data generator, instanced in ow_issue for write data and in ow_cmp for
+expected data, computes the 576-bit burst from the seed, the physical address,
+the background and the invert bit. Neither the element index nor the loop
+iteration enters the data, so a read regenerates what an earlier element
+wrote. The keyed background is four add-rotate-xor rounds on nine 64-bit
+lanes, one round a pipeline stage, with no multiplier. ow_cmp delays the
+returned data by the generator's latency and computes the fail bits, the DQ
+and beat masks and the lane qualifier in pipelined XOR and OR trees.
+
+3.5 Failure map
+---------------
+
+ow_fmap processes one compare result a cycle in return order and never
+stalls. Lane, row and column storms are summarized in the record of the read
+that crosses the threshold, so no read needs more than one record and nothing
+is written twice in a cycle. A beat counts toward a lane storm only when at
+most two lanes fail in it, so a row fault does not mask every lane. The row
+table is a 16-entry CAM on the row key. Back-to-back reads of one lane, row or
+column are forwarded in the pipeline, so the result equals processing one read
+at a time. Write error responses are counted and the first is captured in
+registers, so they never compete with a read for the log.
+
+4 Mission path
+==============
+
+4.1 IDs, routing and tracking
+-----------------------------
+
+A downstream ID is the source followed by the local ID. ow_share tracks the
+BIST by one bit per ID and each mission port by a count per channel and ID. A
+response with an unused source or an ID that is not outstanding is dropped,
+counted and raised as a fatal error, so no count wraps and no port receives a
+response it did not request. W beats follow AW grant order through a
+write-order queue of 16 bursts.
+
+4.2 Arbitration
+---------------
+
+AR and AW each have an arbiter among the BIST and the two mission ports. The
+mission ports share it by weighted round robin with weights of one to four.
+While a mission request waits on a channel the BIST is never granted twice in
+a row on it, so a waiting request sees at most eight other grants. With the
+port register and the grant itself this is at most 10 of the 12 cycles that
+the specification allows. A mission write enters AW arbitration only once its
+first W beat is at the port, so a slow W stream on one port cannot fill the
+write-order queue ahead of the other port.
+
+4.3 Local error responses
+-------------------------
+
+A refused mission request is accepted at once into a local responder, which
+counts as its grant. Per port, channel and ID an issue count and a completion
+count place the local answer among the ID's responses, and the controller's
+next response for that ID is held until the answer has gone. Local R beats
+may join a port's R stream at any beat boundary. Joining only between bursts
+would deadlock when the controller interleaves bursts of other IDs, because
+a held response of the refused ID's successor can sit in front of the open
+burst's remaining beats.
+
+4.4 Soft reset
+--------------
+
+The BIST soft reset returns ow_seq, ow_issue, ow_cmp and the control state of
+ow_fmap to reset together. ow_share takes a BIST write's AW and W in one
+cycle through a join, so a BIST in reset never owes a W beat. Responses to
+BIST IDs issued before the soft reset are consumed and dropped, and the BIST
+port stays not ready until none is outstanding, so new IDs never meet old
+ones.
+
+5 Rules settled for later features
+==================================
+
+The rules in the table below were settled in this specification for features
+whose RTL is not yet built (see the known issues). They bind the design when
+it is built.
+
+==============================  ============================================
+Feature                         Rule
+==============================  ============================================
+Token bucket idle refill        A cycle with no data beat on R or W adds a
+                                whole token only when no mission request
+                                waits at either port. A DDR4-2400 channel
+                                leaves at least 256 idle cycles in 4,096 at
+                                320 MHz, which would otherwise lift a 1/8
+                                share to about 19%.
+Long mission bursts             Mission bursts are split into fragments of
+                                at most four beats ahead of the arbiters and
+                                their responses merged, so one BIST grant per
+                                fragment reaches the 1/8 share within the
+                                wait bound. Without it, 16-beat mission reads
+                                cap the BIST at 1/17 of the beats.
+Hammer reads                    Each hammer read carries a fence, so it waits
+                                for the previous one to return and the
+                                controller cannot merge them into one row
+                                activation.
+Window drain                    Per-ID outstanding counts are copied at a
+                                commit and counted down, and a second commit
+                                waits for a drain in progress.
+==============================  ============================================
+
+6 Protocol models
+=================
+
+Two Murphi models, run by ``make model`` outside CI, check the ordering
+protocol at the smallest size at which requests collide.
+
+``model/ow_order.m`` is a model of the messages. It has three addresses on two
+rows, two contexts, two read and two write IDs, and a program up(w0),
+up(r0,w1), down(r1,w0), up(r0) that runs again and again. The controller
+performs and answers requests in any order. A stray response, the fatal stop
+and the soft reset with its generation of IDs are included, and a response
+that the issue unit does not expect is an error. A start state with a
+coupling fault (a rising write to address 0 sets address 1 of the same row)
+must make the run see a mismatch. It checks that a read and a write of one
+address are never outstanding together, that the issue unit owns exactly the
+outstanding IDs, that every read sees its last write, that the coupling fault
+is caught, and that a run can always complete.
+
+``model/ow_issue_pipe.m`` is a model of the issue pipeline, one rule a clock
+cycle, with two addresses, two contexts, two read and two write IDs, the
+registered AR pick, a write data pipe of two stages into a fork of two
+entries reserved by credit, the read tracker read in the cycle after R, the
+write tracker in flops and abort. AR, AW and W ready and the R and B returns
+are free choices every cycle, and the controller pairs W beats with AWs in
+order, W before AW included. It checks that a response never updates the
+context of another step, that a read and a write of one address are never at
+the controller together, that every read sees its last write, that the fork
+never overflows, and that a run, aborted or not, can always complete.
+
+What the models decided is stated in section 3: the fence waits for free
+contexts and not only for responses, ``row_order`` steps hold their context
+until their last response, and a response whose op freed its context updates
+nothing. With the fence counting only issued ops the message model reaches a
+read and a write of one address outstanding together, and without the
+row-order rule it misses the coupling fault. Both cases are directed tests of
+the top-level testbench.
+
+The models leave out data values beyond one bit per address, loops other than
+the repeated program, more than two ops a step, hammer and pause, the map,
+and mission traffic. Both finish in seconds.
