@@ -459,8 +459,9 @@ diagnostic   loops one element inside an active window    as online
 7.2 Start, done and abort
 -------------------------
 
-START clears the failure log, every failure-map counter and the storm state,
-then checks the map. A map error refuses the start. In offline mode STATE is
+START first checks the map. A map error refuses the start and changes
+nothing else. An accepted START clears the failure log, every failure-map
+counter and the storm state. In offline mode STATE is
 1 until no mission transaction is outstanding and then 2. The run ends at END
 once every op has its response and every compare is logged, with STATE done.
 

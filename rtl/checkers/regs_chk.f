@@ -1,0 +1,1 @@
+rtl/checkers/ow_regs_chk.sv

@@ -1,0 +1,3 @@
+rtl/regs/ow_regs_map_check.sv
+rtl/regs/ow_regs_prog.sv
+rtl/regs/ow_regs.sv

@@ -1,0 +1,240 @@
+.. ===========================================================================
+.. ow_regs.rst : register block design notes
+.. ===========================================================================
+
+======================
+ow_regs register block
+======================
+
+1 Design
+========
+
+ow_regs is the APB slave of the block. It holds the configuration, the
+64-instruction program store and the quarantine windows, turns CTRL writes
+into command pulses, builds STATUS and IRQ_STATUS from the other units and
+forwards reads in the failure map's address set to ow_fmap. It runs on the
+block reset ``rst_n`` and drives the BIST reset ``bist_rst_n`` of the units
+that a soft reset returns to reset. The unit is split into three modules,
+listed in the table below.
+
+===================  ========================================================
+Module               Contents
+===================  ========================================================
+ow_regs              APB slave, register state, commands, status, interrupt
+ow_regs_map_check    map check of the address map, one register stage
+ow_regs_prog         program store, 64 × 64 bits in flops
+===================  ========================================================
+
+The ports are listed in the table below.
+
+==============  =====  ====================  =================================
+Port            Dir    Type                  Description
+==============  =====  ====================  =================================
+clk             in     1                     320 MHz clock
+rst_n           in     1                     block reset, synchronous
+psel            in     1                     APB select
+penable         in     1                     APB enable
+pwrite          in     1                     APB write
+paddr           in     16                    APB byte address
+pwdata          in     32                    APB write data
+pstrb           in     4                     not used
+pprot           in     3                     not used
+prdata          out    32                    APB read data
+pready          out    1                     APB ready
+pslverr         out    1                     APB error
+irq             out    1                     level interrupt
+bist_rst_n      out    1                     BIST reset, low with rst_n or for
+                                             one cycle after SOFT_RESET
+cfg             modp.  ow_cfg_if.regs        configuration and windows
+prog            modp.  ow_prog_if.regs       program read port
+seq_ctl         modp.  ow_seq_ctl_if.regs    START, ABORT and run status
+share_ctl       modp.  ow_share_ctl_if.regs  soft reset, drain and counters
+fmap_ctl        modp.  ow_fmap_ctl_if.regs   read forwarding and events
+==============  =====  ====================  =================================
+
+2 APB slave
+===========
+
+2.1 Local registers
+-------------------
+
+Local reads are captured into a register in the setup phase and returned in
+the access phase with ``pready`` high, so a register read takes no wait state
+and ``prdata`` comes from a flop. Writes take effect at the clock edge that
+ends the access phase, so a read whose setup phase follows a write returns
+the new value. The access checks of the specification are made in the access
+phase against the current ``STATUS.BUSY`` and ``STATUS.SRST_BUSY``. An access
+with ``pslverr`` writes nothing and reads as zero.
+
+An access whose setup phase fell in a cycle of block reset finds no captured
+data, and is given one wait state in which the data is captured. A transfer
+that starts in the first cycle after reset has no wait state.
+
+2.2 Failure map reads
+---------------------
+
+A read in the failure map's address set raises ``fmap_ctl.rd_req`` from the
+cycle after its setup phase, with the byte offset on ``rd_addr``. Both hold
+until the cycle in which ``rd_ack`` is high. In that cycle ``pready`` is high
+and ``prdata`` is ``rd_data``, and ``rd_req`` is low in the next cycle. The
+failure map may raise ``rd_ack`` in the first cycle of ``rd_req``, and must
+raise it within 8 cycles. A block reset drops a pending request. Writes to
+the set are refused with ``pslverr`` and never forwarded.
+
+2.3 Access decisions
+--------------------
+
+The specification leaves the cases in the table below to the design.
+
+=====================================  ====================================
+Access                                 Response
+=====================================  ====================================
+Address with bits [1:0] not zero       ``pslverr``, not forwarded
+Read of CTRL or WINDOW_COMMIT          zero, no error
+Read of a gap inside 0x200 to 0x6FC    forwarded to the failure map
+Write with START and SOFT_RESET, idle  soft reset, START dropped
+Write with ABORT while not busy        no pulse
+=====================================  ====================================
+
+3 Commands
+==========
+
+Each command is a registered pulse of one cycle, in the cycle after the
+access phase of the CTRL write. The commands are listed in the table below.
+
+==========  ==================================================================
+Command     Action
+==========  ==================================================================
+START       refused with ``pslverr`` while busy, while a soft reset waits, or
+            while an earlier START or SOFT_RESET pulse is in flight. Otherwise
+            ``seq_ctl.start`` if the map check passes, or STATUS.ERROR = MAP
+            and IRQ MAP_ERROR if it fails
+ABORT       ``seq_ctl.abort`` while ``seq_ctl.busy`` is set
+SOFT_RESET  ``share_ctl.soft_reset`` and ``bist_rst_n`` low, together, for one
+            cycle. Clears a map error. A START or ABORT of the same write is
+            dropped, because the sequencer is in reset when it would arrive
+CLASSIFY    ``fmap_ctl.classify``
+==========  ==================================================================
+
+``bist_rst_n`` is ``rst_n`` gated by the soft reset flop. It is low in every
+cycle of block reset, and the units that take it reset at the edge that ends
+the pulse.
+
+A map error is shown in STATUS.ERROR with ERROR_INDEX zero until the next
+accepted START or a soft reset, and otherwise STATUS.ERROR and ERROR_INDEX
+come from the sequencer.
+
+4 Map check
+===========
+
+The map check refuses START when any of the 30 selects is below 6 or above
+39, when two selects are equal, or when a row or rank select is below 12.
+It compares every pair of selects, 435 comparisons of 6 bits reduced by an OR
+tree, and registers the result. The map changes only on an APB write, and a
+CTRL write reaches its access phase at least two cycles later, so the
+register stage is never seen by software.
+
+5 Program store and windows
+===========================
+
+The program store holds 64 instructions of 64 bits in flops, written as two
+32-bit halves (PROG\ *i*\ _LO, PROG\ *i*\ _HI). Its contents are not reset.
+The APB read port is combinational into the setup-phase capture. The
+sequencer's read port registers the word addressed by ``prog.rd_addr``, and
+the word appears one cycle later.
+
+Each window has a shadow copy, written and read back over APB, and an active
+copy, driven on ``cfg.windows``. A write of WINDOW_COMMIT copies the four
+shadows into the active copies at one edge, and ``cfg.window_commit`` is high
+for the one cycle in which the new windows first appear. Window registers
+are not locked while the BIST is busy. WINDOW_STATUS returns the active valid
+bits, ``share_ctl.windows_closed`` and ``share_ctl.drain_busy``.
+
+6 Status and interrupts
+=======================
+
+The STATUS fields come from the ports in the table below.
+
+===============  ==========================================================
+Field            Source
+===============  ==========================================================
+STATE, BUSY      ``seq_ctl.state``, ``seq_ctl.busy``
+SRST_BUSY        ``share_ctl.soft_reset_busy``
+LOG_FULL         ``fmap_ctl.log_full``
+BITMAP_OVERFLOW  ``fmap_ctl.bitmap_overflow``
+ERROR            MAP after a refused START, otherwise ``seq_ctl.error``
+ERROR_INDEX      zero after a refused START, otherwise ``seq_ctl.error_index``
+DRAIN_BUSY       ``share_ctl.drain_busy``
+CLASSIFY_BUSY    ``fmap_ctl.classify_busy``
+===============  ==========================================================
+
+Each IRQ_STATUS bit is set by a one-cycle event, listed in the table below,
+and cleared by writing one to it. An event in the cycle of its clear leaves
+the bit set. ``irq`` is the OR of IRQ_STATUS and IRQ_ENABLE, forced low
+while ``rst_n`` is low.
+
+================  ===================================
+Bit               Event
+================  ===================================
+DONE              ``seq_ctl.ev_done``
+PROG_ERROR        ``seq_ctl.ev_prog_error``
+FATAL             ``seq_ctl.ev_fatal``
+LOG_FULL          ``fmap_ctl.ev_log_full``
+VIOLATION         ``share_ctl.ev_violation``
+MAP_ERROR         START refused by the map check
+BITMAP_OVF        ``fmap_ctl.ev_bitmap_overflow``
+WRITE_ERROR       ``fmap_ctl.ev_write_error``
+================  ===================================
+
+FATAL is taken from the sequencer only, because a stray or outside response
+raises it through the sequencer's move to the fatal state. The share unit's
+own ``ev_stray`` and ``ev_outside`` are not used.
+
+7 Limitations
+=============
+
+The specification has START clear the failure log, the failure map's
+counters and the storm state before the map check. In this design the clear
+is carried by the sequencer's ``run_start``, which a refused START never
+reaches, so a START refused by the map check leaves the failure map as it
+was.
+
+8 Tests
+=======
+
+The register tests drive ``ow_regs_tb``, a wrapper with the other ends of the
+interfaces as flat ports, through an APB master. Expected values come from
+the register map of the specification. The tests are listed in the table
+below.
+
+===============================  =============================================
+Test                             Check
+===============================  =============================================
+test_reset_values                reset value of every local register and
+                                 configuration output, ``pready``, ``irq`` and
+                                 ``bist_rst_n`` low in reset, an access phase
+                                 that runs out of reset
+test_first_transfer_after_reset  no wait state on the first transfer
+test_read_write                  writable bits, reserved bits zero, packing of
+                                 every configuration field
+test_status_sources              STATUS, WINDOW_STATUS and share counters
+test_pslverr                     every PSLVERR case, and no effect with it
+test_locked_while_busy           every locked register in STATE 1, 2, 3 and 8
+test_map_check                   each map rule refuses START, legal maps at the
+                                 limits pass, error cleared by START and by
+                                 soft reset
+test_program_store               64 words over APB and over the program port
+test_window_commit               no shadow leak, all four windows at one edge
+                                 with one pulse, while busy
+test_fmap_forwarding             every range of the set with ack delays 0 to 7
+test_commands                    command pulses, soft reset timing, ABORT only
+                                 while busy
+test_irq                         every event, W1C, level against a model, event
+                                 in the cycle of its clear
+test_reset_mid_traffic           block reset during a held failure map read
+===============================  =============================================
+
+The bound checker ``ow_regs_chk`` asserts that ``pready`` and ``irq`` are low
+in reset, that ``pslverr`` comes only with ``pready``, that every command and
+commit is one cycle long, that the active windows change only with a commit,
+and that a failure map read is persistent and answered within 8 cycles.
