@@ -1,0 +1,96 @@
+# =============================================================================
+# Makefile  Lint, test, synthesis and sign-off targets
+# =============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+TOP         := ow_top
+RTL_LIST    := rtl/ow_top.f
+MACRO_LIST  := dv/models/macros.f
+CHECK_LIST  := rtl/checkers/checkers.f
+SDC         := syn/ow_top.sdc
+BUILD       := build
+JOBS        := $(shell nproc)
+
+MACRO_MODELS := $(shell cat $(MACRO_LIST))
+MURPHI       := $(wildcard model/*.m)
+WAIVERS      := $(wildcard lint/waivers.vlt)
+COVER_GOAL   := 90
+
+include tools/tools.mk
+
+.PHONY: ci lint lint-verilator lint-slang test elab coverage model synth mutants clean
+
+ci: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) \
+	  -f $(RTL_LIST) -f $(MACRO_LIST) -f $(CHECK_LIST)
+
+lint-slang:
+	slang --top $(TOP) --error-limit 50 -Werror \
+	  -f $(RTL_LIST) -f $(MACRO_LIST) -f $(CHECK_LIST)
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+
+test:
+	python3 dv/run.py --output $(BUILD)/tests
+
+# Stale results of tests that left the lists would count, so start clean. The
+# report is written even when a test fails, and the target then fails.
+coverage:
+	rm -rf $(BUILD)/tests $(BUILD)/coverage
+	mkdir -p $(BUILD)/coverage
+	status=0; \
+	python3 dv/run.py --sim verilator --coverage --output $(BUILD)/tests || status=$$?; \
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/tests/*/coverage.dat; \
+	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
+	  | tee $(BUILD)/coverage/summary.txt; \
+	verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/merged.dat; \
+	awk -v goal=$(COVER_GOAL) ' \
+	  $$1 ~ /^(line|branch)$$/ { found[$$1] = 1; sub("%", "", $$3); \
+	    if ($$3 + 0 < goal) { print $$1 " coverage " $$3 "% is below " goal "%"; short = 1 } } \
+	  END { if (!found["line"] || !found["branch"]) { print "no coverage summary"; exit 1 } exit short }' \
+	  $(BUILD)/coverage/summary.txt; \
+	exit $$status
+
+mutants:
+	python3 dv/mutants/run.py
+
+# -----------------------------------------------------------------------------
+# Protocol models
+# -----------------------------------------------------------------------------
+
+# Each model must finish within five minutes, or it is cut down.
+model:
+	@test -n "$(MURPHI)" || { echo "no Murphi model in model/"; exit 1; }
+	mkdir -p $(BUILD)/model
+	for source in $(MURPHI); do \
+	  name=$$(basename $$source .m); \
+	  rumur --output $(BUILD)/model/$$name.c $$source; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log; \
+	done
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+elab:
+	$(ELAB_COMMAND)
+
+synth:
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_COMMAND)
+
+clean:
+	rm -rf $(BUILD)
