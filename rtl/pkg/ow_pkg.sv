@@ -50,7 +50,6 @@ package ow_pkg;
   localparam int unsigned ROW_W  = 17;
   localparam int unsigned COL_W  = 7;   // burst column, one BL8 burst each
   localparam int unsigned PHYS_W = RANK_W + BG_W + BA_W + ROW_W + COL_W;
-  localparam int unsigned BANKS  = 1 << (BG_W + BA_W);
 
   // Packed order, LSB first: col, row, ba, bg, rank
   localparam int unsigned PHYS_COL_LSB  = 0;
@@ -338,7 +337,6 @@ package ow_pkg;
   localparam int unsigned COLUMNS         = 1 << COL_W;
   localparam int unsigned ROW_TABLE_SIZE  = 16;
   localparam int unsigned THRESHOLD_W     = 8;
-  localparam int unsigned BITMAP_ROWS     = 4096;
 
   // ==========================================================================
   // Mission share
