@@ -124,9 +124,11 @@ read tracker (one ``read_tag_t`` of 64 bits per ID) is a 128 × 64 1R1W RAM,
 written at issue and read when R arrives. The write tracker is in flops.
 
 A context is freed when its last op is picked, except for ``row_order``
-steps, which are freed by their last response. The tracker entry records
-whether its op freed the context, and the response of such an op updates no
-context, because the context can already belong to a later step.
+steps, which are freed by their last response. The in-flight read count and
+write flag belong to the context slot and not to the step in it, so a step
+admitted to a slot whose previous step still has ops in flight waits for them
+as if they were its own. This is conservative and needs no step tag in the
+read tracker. A slot with nothing in flight is taken first.
 
 A picked write reserves a place in the fork before it enters the data
 generator, whose fixed latency has no stall. The fork offers AW and W
@@ -254,24 +256,35 @@ outstanding IDs, that every read sees its last write, that the coupling fault
 is caught, and that a run can always complete.
 
 ``model/ow_issue_pipe.m`` is a model of the issue pipeline, one rule a clock
-cycle, with two addresses, two contexts, two read and two write IDs, the
-registered AR pick, a write data pipe of two stages into a fork of two
-entries reserved by credit, the read tracker read in the cycle after R, the
-write tracker in flops and abort. AR, AW and W ready and the R and B returns
-are free choices every cycle, and the controller pairs W beats with AWs in
-order, W before AW included. It checks that a response never updates the
-context of another step, that a read and a write of one address are never at
-the controller together, that every read sees its last write, that the fork
-never overflows, and that a run, aborted or not, can always complete.
+cycle, with three addresses, two contexts, two read and two write IDs and the
+tables of ow_issue: contexts with their next op and slot-owned in-flight
+counts, the AR pick stage into an AR queue of two reserved by credit, the read
+tracker written in the pick stage and read in the cycle after R, the write
+pick stage into a data pipe of two stages and a write queue of three reserved
+by credit whose head feeds the eager AW/W fork, the write tracker read in the
+cycle after B, the fence flag registered one cycle behind the drain test, and
+abort. AR, AW and W ready and the R and B returns are free choices every
+cycle, and the controller pairs W beats with AWs in order, W before AW
+included. It checks that every read returns the last write to its address in
+program order, that a read and a write of one address are never at the
+controller together, that no response arrives for an ID or a slot with
+nothing in flight, and that a run, aborted or not, can always complete.
 
 What the models decided is stated in section 3: the fence waits for free
 contexts and not only for responses, ``row_order`` steps hold their context
-until their last response, and a response whose op freed its context updates
-nothing. With the fence counting only issued ops the message model reaches a
-read and a write of one address outstanding together, and without the
-row-order rule it misses the coupling fault. Both cases are directed tests of
-the top-level testbench.
+until their last response, and in-flight counts stay with the context slot.
+Each check was seen to fail on a copy of a model with the rule removed. With
+the fence counting only issued ops the message model reaches a read and a
+write of one address outstanding together, and without the row-order rule it
+misses the coupling fault. In the pipeline model, a fence that ignores the
+drain test or a write that does not wait for its step's reads puts a read and
+a write of one address at the controller together, and clearing a slot's
+in-flight counts when a step is admitted loses a response. The first two
+cases are directed tests of the top-level testbench. Dropping the registered
+fence flag's admission term, or releasing a ``row_order`` slot before its
+responses, was not caught by the pipeline model, because it has no same-row
+steps and no coupling fault.
 
 The models leave out data values beyond one bit per address, loops other than
 the repeated program, more than two ops a step, hammer and pause, the map,
-and mission traffic. Both finish in seconds.
+and mission traffic. Both finish in under ten seconds.

@@ -2,110 +2,112 @@
 -- ow_issue_pipe.m : issue pipeline, one rule a clock cycle
 -- ============================================================================
 
--- Two addresses on two rows, program up(w0), up(r0,w1), down(r1,w0), up(r0),
--- run again and again. Each clock the controller's AR, AW and W ready and the
--- returned R and B are free choices. The controller performs a request when it
--- answers it, in any order across IDs. The pipeline has the tables of the
--- plan: contexts, a registered AR pick, a write data pipe of WPIPE stages into
--- an eager fork of FORK_DEPTH entries reserved by credit, a read tracker read
--- in the cycle after R and a write tracker in flops.
+-- Three addresses, program up(w0), up(r0,w1), down(r1,w0), up(r0),
+-- run again and again, with an abort that may come at any cycle. Each clock
+-- the controller's AR, AW and W ready and the returned R and B are free
+-- choices, and the controller performs a request when it answers it, in any
+-- order across IDs.
+--
+-- The tables are those of ow_issue: contexts with the next op and in-flight
+-- counts that belong to the context slot, an AR pick stage into an AR queue
+-- reserved by credit, the read tracker written in the pick stage and read in
+-- the cycle after R, a write pick stage into a data pipe of WPIPE stages and a
+-- write queue reserved by credit, whose head feeds an eager AW/W fork, the
+-- write tracker in flops read in the cycle after B, and the fence flag
+-- registered one cycle behind the drain test.
 
 const
-  NADDR      : 2;
-  NCTX       : 2;
-  NRID       : 2;
-  NWID       : 2;
-  NELEM      : 4;
-  MAXOPS     : 2;
-  WPIPE      : 2;
-  FORK_DEPTH : 2;
+  NADDR     : 3;
+  NCTX      : 2;
+  NRID      : 2;
+  NWID      : 2;
+  NELEM     : 4;
+  MAXOPS    : 2;
+  WPIPE     : 2;
+  AR_DEPTH  : 2;
+  WQ_DEPTH  : 3;
 
 type
-  addr_t   : 0..NADDR-1;
-  pos_t    : 0..NADDR;
-  ctx_t    : 0..NCTX-1;
-  rid_t    : 0..NRID-1;
-  wid_t    : 0..NWID-1;
-  elem_t   : 0..NELEM-1;
-  op_t     : 0..MAXOPS-1;
-  bit_t    : 0..1;
-  tag_t    : 0..3;
-  stage_t  : 0..WPIPE-1;
-  slot_t   : 0..FORK_DEPTH-1;
-  count_t  : 0..FORK_DEPTH;
-  rsel_t   : 0..NRID;
-  wsel_t   : 0..NWID;
-  pick_t   : 0..NCTX*MAXOPS;
+  addr_t    : 0..NADDR-1;
+  pos_t     : 0..NADDR;
+  ctx_t     : 0..NCTX-1;
+  rid_t     : 0..NRID-1;
+  wid_t     : 0..NWID-1;
+  elem_t    : 0..NELEM-1;
+  op_t      : 0..MAXOPS-1;
+  opn_t     : 0..MAXOPS;
+  bit_t     : 0..1;
+  stage_t   : 0..WPIPE-1;
+  arq_t     : 0..AR_DEPTH-1;
+  arn_t     : 0..AR_DEPTH;
+  wq_t      : 0..WQ_DEPTH-1;
+  wqn_t     : 0..WQ_DEPTH;
+  rsel_t    : 0..NRID;
+  wsel_t    : 0..NWID;
+  csel_t    : 0..NCTX;
+  reads_t   : 0..NRID;
 
-  op_state_t : enum { OP_WAIT, OP_PICKED, OP_DONE };
-  ctrl_rd_t  : enum { CR_FREE, CR_HELD };
-  ctrl_wr_t  : enum { CW_FREE, CW_AW, CW_FULL };
+  ctrl_rd_t : enum { CR_FREE, CR_HELD };
+  ctrl_wr_t : enum { CW_FREE, CW_AW, CW_FULL };
 
   context_t : record
-    busy  : boolean;
-    addr  : addr_t;
-    elem  : elem_t;
-    tag   : tag_t;
-    ops   : array [op_t] of op_state_t;
+    busy      : boolean;
+    addr      : addr_t;
+    elem      : elem_t;
+    next_op   : opn_t;
+    reads_out : reads_t;
+    write_out : boolean;
   end;
 
-  -- Issued op as carried by pick register, pipe, fork and trackers
-  op_ref_t : record
+  -- An op on its way: pick stage, pipe, queue and trackers
+  issued_t : record
     valid : boolean;
     ctx   : ctx_t;
     op    : op_t;
-    tag   : tag_t;
     elem  : elem_t;
     addr  : addr_t;
-    last  : boolean;   -- its context was freed when it was picked
-  end;
-
-  write_ref_t : record
-    valid  : boolean;
-    ctx    : ctx_t;
-    op     : op_t;
-    tag    : tag_t;
-    addr   : addr_t;
-    data   : bit_t;
-    wid    : wid_t;
-    last   : boolean;
-    aw_out : boolean;
-    w_out  : boolean;
+    id    : rid_t;   -- read and write IDs share one range here
   end;
 
 var
-  mem        : array [addr_t] of bit_t;
+  mem         : array [addr_t] of bit_t;
 
   -- sequencer
-  seq_elem   : elem_t;
-  seq_pos    : pos_t;
-  seq_prev_wr: boolean;
-  next_tag   : tag_t;
-  run_done   : boolean;
-  aborting   : boolean;
+  seq_elem    : elem_t;
+  seq_pos     : pos_t;
+  seq_prev_wr : boolean;
+  run_done    : boolean;
+  aborting    : boolean;
 
   -- issue tables
-  ctx        : array [ctx_t] of context_t;
-  ar_pick    : op_ref_t;
-  ar_pick_id : rid_t;
-  wpipe      : array [stage_t] of write_ref_t;
-  fork       : array [slot_t] of write_ref_t;
-  fork_count : count_t;
-  rtrack     : array [rid_t] of op_ref_t;
-  wtrack     : array [wid_t] of op_ref_t;
-  ret_reg    : op_ref_t;
-  ret_data   : bit_t;
+  ctx         : array [ctx_t] of context_t;
+  empty_q     : boolean;
+  ar_stage    : issued_t;
+  ar_queue    : array [arq_t] of issued_t;
+  ar_count    : arn_t;
+  ar_pending  : arn_t;
+  aw_stage    : issued_t;
+  wpipe       : array [stage_t] of issued_t;
+  wqueue      : array [wq_t] of issued_t;
+  wq_count    : wqn_t;
+  wq_pending  : wqn_t;
+  fork_aw     : boolean;
+  fork_w      : boolean;
+  rtrack      : array [rid_t] of issued_t;
+  wtrack      : array [wid_t] of issued_t;
+  r_stage     : issued_t;
+  r_data      : bit_t;
+  b_stage     : issued_t;
 
   -- controller
-  crd        : array [rid_t] of ctrl_rd_t;
-  crd_addr   : array [rid_t] of addr_t;
-  cwr        : array [wid_t] of ctrl_wr_t;
-  cwr_addr   : array [wid_t] of addr_t;
-  cwr_data   : array [wid_t] of bit_t;
-  w_early    : 0..FORK_DEPTH;        -- W beats taken before their AW
-  w_early_d  : array [slot_t] of bit_t;
-  aw_order   : array [wid_t] of wid_t;  -- AWs waiting for W, oldest first
-  aw_waiting : 0..NWID;
+  crd         : array [rid_t] of ctrl_rd_t;
+  crd_addr    : array [rid_t] of addr_t;
+  cwr         : array [wid_t] of ctrl_wr_t;
+  cwr_addr    : array [wid_t] of addr_t;
+  cwr_data    : array [wid_t] of bit_t;
+  w_early     : 0..1;
+  w_early_d   : bit_t;
+  aw_head     : 0..NWID;            -- AW waiting for its W, NWID for none
 
 -- ============================================================================
 -- Program
@@ -154,91 +156,42 @@ begin
 end;
 
 -- ============================================================================
--- Table queries on the state at the start of the cycle
+-- Context requests, as the context table computes them
 -- ============================================================================
 
-function engine_empty() : boolean;
+function has_next(c : ctx_t) : boolean;
 begin
-  for c : ctx_t do
-    if ctx[c].busy then return false; endif;
-  endfor;
-  if ar_pick.valid | ret_reg.valid | fork_count != 0 then return false; endif;
-  for s : stage_t do
-    if wpipe[s].valid then return false; endif;
-  endfor;
-  for r : rid_t do
-    if rtrack[r].valid then return false; endif;
-  endfor;
-  for w : wid_t do
-    if wtrack[w].valid then return false; endif;
-  endfor;
-  return true;
+  return ctx[c].busy & ctx[c].next_op < elem_ops(ctx[c].elem);
 end;
 
-function op_ready(c : ctx_t; k : op_t) : boolean;
-var e : elem_t;
+function quiet(c : ctx_t) : boolean;
 begin
-  if !ctx[c].busy then return false; endif;
-  e := ctx[c].elem;
-  if k >= elem_ops(e) then return false; endif;
-  if ctx[c].ops[k] != OP_WAIT then return false; endif;
-  for j : op_t do
-    if j < k then
-      if op_is_write(e, k) | op_is_write(e, j) then
-        if ctx[c].ops[j] != OP_DONE then return false; endif;
-      else
-        if ctx[c].ops[j] = OP_WAIT then return false; endif;
-      endif;
-    endif;
-  endfor;
-  return true;
+  return ctx[c].reads_out = 0 & !ctx[c].write_out;
 end;
 
-function pick_ctx(p : pick_t) : ctx_t;
+function ar_request(c : ctx_t) : boolean;
 begin
-  return (p - 1) / MAXOPS;
+  return has_next(c) & !op_is_write(ctx[c].elem, ctx[c].next_op) &
+         !ctx[c].write_out;
 end;
 
-function pick_op(p : pick_t) : op_t;
+function aw_request(c : ctx_t) : boolean;
 begin
-  return (p - 1) % MAXOPS;
+  return has_next(c) & op_is_write(ctx[c].elem, ctx[c].next_op) & quiet(c);
 end;
 
-function read_pick_ok(p : pick_t) : boolean;
+function releases(c : ctx_t) : boolean;
 begin
-  if p = 0 then return true; endif;
-  return op_ready(pick_ctx(p), pick_op(p)) &
-         !op_is_write(ctx[pick_ctx(p)].elem, pick_op(p));
-end;
-
-function write_pick_ok(p : pick_t) : boolean;
-begin
-  if p = 0 then return true; endif;
-  return op_ready(pick_ctx(p), pick_op(p)) &
-         op_is_write(ctx[pick_ctx(p)].elem, pick_op(p));
-end;
-
--- Picking this op leaves nothing else for its context to issue
-function last_to_issue(c : ctx_t; k : op_t) : boolean;
-begin
-  if elem_mixed(ctx[c].elem) then return false; endif;
-  return k = elem_ops(ctx[c].elem) - 1;
-end;
-
-function pipe_count() : 0..WPIPE;
-var n : 0..WPIPE;
-begin
-  n := 0;
-  for s : stage_t do
-    if wpipe[s].valid then n := n + 1; endif;
-  endfor;
-  return n;
+  return ctx[c].busy & !has_next(c) & (!elem_mixed(ctx[c].elem) | quiet(c));
 end;
 
 function free_rid_exists() : boolean;
 begin
   for r : rid_t do
-    if !rtrack[r].valid then return true; endif;
+    if !rtrack[r].valid & !(r_stage.valid & r_stage.id = r) &
+       !(ar_stage.valid & ar_stage.id = r) then
+      return true;
+    endif;
   endfor;
   return false;
 end;
@@ -246,7 +199,10 @@ end;
 function first_free_rid() : rid_t;
 begin
   for r : rid_t do
-    if !rtrack[r].valid then return r; endif;
+    if !rtrack[r].valid & !(r_stage.valid & r_stage.id = r) &
+       !(ar_stage.valid & ar_stage.id = r) then
+      return r;
+    endif;
   endfor;
   return 0;
 end;
@@ -254,7 +210,10 @@ end;
 function free_wid_exists() : boolean;
 begin
   for w : wid_t do
-    if !wtrack[w].valid then return true; endif;
+    if !wtrack[w].valid & !(b_stage.valid & b_stage.id = w) &
+       !(aw_stage.valid & aw_stage.id = w) then
+      return true;
+    endif;
   endfor;
   return false;
 end;
@@ -262,68 +221,45 @@ end;
 function first_free_wid() : wid_t;
 begin
   for w : wid_t do
-    if !wtrack[w].valid then return w; endif;
+    if !wtrack[w].valid & !(b_stage.valid & b_stage.id = w) &
+       !(aw_stage.valid & aw_stage.id = w) then
+      return w;
+    endif;
   endfor;
   return 0;
 end;
 
-function first_aw_slot() : count_t;
-begin
-  for s : slot_t do
-    if s < fork_count & !fork[s].aw_out then return s; endif;
-  endfor;
-  return FORK_DEPTH;
-end;
-
-function first_w_slot() : count_t;
-begin
-  for s : slot_t do
-    if s < fork_count & !fork[s].w_out then return s; endif;
-  endfor;
-  return FORK_DEPTH;
-end;
-
-function free_context_exists() : boolean;
+-- Free slot, one with nothing in flight first
+function free_slot() : csel_t;
 begin
   for c : ctx_t do
-    if !ctx[c].busy then return true; endif;
+    if !ctx[c].busy & quiet(c) then return c; endif;
   endfor;
-  return false;
-end;
-
-function first_free_context() : ctx_t;
-begin
   for c : ctx_t do
     if !ctx[c].busy then return c; endif;
   endfor;
-  return 0;
+  return NCTX;
 end;
 
-procedure clear_context(c : ctx_t);
+-- The drain test behind the fence flag
+function drained() : boolean;
 begin
-  ctx[c].busy := false;
-  undefine ctx[c].addr;
-  undefine ctx[c].elem;
-  undefine ctx[c].tag;
-  for k : op_t do ctx[c].ops[k] := OP_WAIT; endfor;
+  for c : ctx_t do
+    if ctx[c].busy then return false; endif;
+  endfor;
+  for r : rid_t do
+    if rtrack[r].valid then return false; endif;
+  endfor;
+  for w : wid_t do
+    if wtrack[w].valid then return false; endif;
+  endfor;
+  return !r_stage.valid & !b_stage.valid & ar_pending = 0 & wq_pending = 0;
 end;
 
-procedure complete_op(o : op_ref_t);
-var all_done : boolean;
+procedure clear_issued(var o : issued_t);
 begin
-  if !o.last then
-    assert ctx[o.ctx].busy & ctx[o.ctx].tag = o.tag
-      "response updates a context of another step";
-    assert ctx[o.ctx].ops[o.op] = OP_PICKED "response for an op not issued";
-    ctx[o.ctx].ops[o.op] := OP_DONE;
-    all_done := true;
-    for k : op_t do
-      if k < elem_ops(ctx[o.ctx].elem) & ctx[o.ctx].ops[k] != OP_DONE then
-        all_done := false;
-      endif;
-    endfor;
-    if all_done then clear_context(o.ctx); endif;
-  endif;
+  undefine o;
+  o.valid := false;
 end;
 
 -- ============================================================================
@@ -336,31 +272,37 @@ begin
   seq_elem := 0;
   seq_pos := 0;
   seq_prev_wr := false;
-  next_tag := 0;
   run_done := false;
   aborting := false;
-  for c : ctx_t do clear_context(c); endfor;
-  undefine ar_pick;
-  ar_pick.valid := false;
-  undefine ar_pick_id;
-  for s : stage_t do undefine wpipe[s]; wpipe[s].valid := false; endfor;
-  for s : slot_t do undefine fork[s]; fork[s].valid := false; endfor;
-  fork_count := 0;
-  for r : rid_t do undefine rtrack[r]; rtrack[r].valid := false; endfor;
-  for w : wid_t do undefine wtrack[w]; wtrack[w].valid := false; endfor;
-  undefine ret_reg;
-  ret_reg.valid := false;
-  undefine ret_data;
-  for r : rid_t do crd[r] := CR_FREE; undefine crd_addr[r]; endfor;
-  for w : wid_t do
-    cwr[w] := CW_FREE;
-    undefine cwr_addr[w];
-    undefine cwr_data[w];
-    undefine aw_order[w];
+  for c : ctx_t do
+    undefine ctx[c];
+    ctx[c].busy := false;
+    ctx[c].next_op := 0;
+    ctx[c].reads_out := 0;
+    ctx[c].write_out := false;
   endfor;
+  empty_q := true;
+  clear_issued(ar_stage);
+  for q : arq_t do clear_issued(ar_queue[q]); endfor;
+  ar_count := 0;
+  ar_pending := 0;
+  clear_issued(aw_stage);
+  for s : stage_t do clear_issued(wpipe[s]); endfor;
+  for q : wq_t do clear_issued(wqueue[q]); endfor;
+  wq_count := 0;
+  wq_pending := 0;
+  fork_aw := false;
+  fork_w := false;
+  for r : rid_t do clear_issued(rtrack[r]); endfor;
+  for w : wid_t do clear_issued(wtrack[w]); endfor;
+  clear_issued(r_stage);
+  undefine r_data;
+  clear_issued(b_stage);
+  for r : rid_t do crd[r] := CR_FREE; undefine crd_addr[r]; endfor;
+  for w : wid_t do cwr[w] := CW_FREE; undefine cwr_addr[w]; undefine cwr_data[w]; endfor;
   w_early := 0;
-  for s : slot_t do undefine w_early_d[s]; endfor;
-  aw_waiting := 0;
+  undefine w_early_d;
+  aw_head := NWID;
 end;
 
 -- ============================================================================
@@ -368,243 +310,200 @@ end;
 -- ============================================================================
 
 ruleset ar_ready : boolean; aw_ready : boolean; w_ready : boolean;
-        rsel : rsel_t; bsel : wsel_t; rpick : pick_t; wpick : pick_t;
+        rsel : rsel_t; bsel : wsel_t; rpick : csel_t; wpick : csel_t;
         abort : boolean do
 rule "clock"
-  (!abort | !aborting) &
-  (!aborting | (rpick = 0 & wpick = 0)) &
-  -- the controller answers only what it holds
   (rsel = NRID | crd[rsel] = CR_HELD) &
   (bsel = NWID | cwr[bsel] = CW_FULL) &
-  read_pick_ok(rpick) & write_pick_ok(wpick) &
-  (rpick = 0 | wpick = 0 | pick_ctx(rpick) != pick_ctx(wpick))
+  (rpick = NCTX | ar_request(rpick)) &
+  (wpick = NCTX | aw_request(wpick)) &
+  (!abort | !aborting)
 ==>
 var
-  ar_fire, aw_fire, w_fire   : boolean;
-  aw_slot, w_slot            : count_t;
-  pick_reg_free, take_read   : boolean;
-  take_write                 : boolean;
-  step_fire                  : boolean;
-  fence_needed               : boolean;
-  rid_new                    : rid_t;
-  wid_new                    : wid_t;
-  new_ctx                    : ctx_t;
-  incoming                   : write_ref_t;
-  response                   : op_ref_t;
-  head                       : wid_t;
-  a                          : addr_t;
+  halt        : boolean;
+  ar_fire     : boolean;
+  aw_fire     : boolean;
+  w_fire      : boolean;
+  take_read   : boolean;
+  take_write  : boolean;
+  admit       : boolean;
+  fence_step  : boolean;
+  slot        : csel_t;
+  was_drained : boolean;
+  done_read   : issued_t;
+  done_write  : issued_t;
+  pick        : issued_t;
+  id_r        : rid_t;
+  id_w        : wid_t;
+  leave       : boolean;
 begin
   run_done := false;
+  halt := aborting;
 
-  -- decisions from the state at the clock edge
-  ar_fire := ar_pick.valid & ar_ready;
-  aw_slot := first_aw_slot();
-  w_slot := first_w_slot();
-  aw_fire := aw_slot != FORK_DEPTH & aw_ready & aw_waiting < NWID;
-  w_fire := w_slot != FORK_DEPTH & w_ready & w_early < FORK_DEPTH;
-  pick_reg_free := !ar_pick.valid | ar_fire;
-  take_read := rpick != 0 & pick_reg_free & free_rid_exists();
-  take_write := wpick != 0 & free_wid_exists() &
-                pipe_count() + fork_count < FORK_DEPTH;
-  fence_needed := seq_pos = 0 & (seq_prev_wr | elem_has_write(seq_elem));
-  step_fire := !aborting & !abort & seq_pos < NADDR & free_context_exists() &
-               (!fence_needed | engine_empty());
+  -- decisions on the state at the clock edge
+  ar_fire := ar_count > 0 & ar_ready;
+  aw_fire := wq_count > 0 & !fork_aw & aw_ready;
+  w_fire := wq_count > 0 & !fork_w & w_ready & w_early = 0;
+  take_read := rpick != NCTX & !halt & ar_pending < AR_DEPTH & free_rid_exists();
+  take_write := wpick != NCTX & !halt & wq_pending < WQ_DEPTH & free_wid_exists();
+  fence_step := seq_pos = 0 & (seq_prev_wr | elem_has_write(seq_elem));
+  slot := free_slot();
+  admit := !halt & !abort & seq_pos < NADDR & slot != NCTX & (!fence_step | empty_q);
+  was_drained := drained();
+  done_read := r_stage;
+  done_write := b_stage;
 
-  -- controller R and B
+  -- controller answers
+  clear_issued(r_stage);
+  undefine r_data;
   if rsel != NRID then
-    a := crd_addr[rsel];
     assert rtrack[rsel].valid "read response for an ID not outstanding";
-    response := rtrack[rsel];
-    ret_data := mem[a];
+    r_stage := rtrack[rsel];
+    r_data := mem[crd_addr[rsel]];
+    clear_issued(rtrack[rsel]);
     crd[rsel] := CR_FREE;
     undefine crd_addr[rsel];
   endif;
 
+  clear_issued(b_stage);
   if bsel != NWID then
     assert wtrack[bsel].valid "write response for an ID not outstanding";
+    b_stage := wtrack[bsel];
+    clear_issued(wtrack[bsel]);
     mem[cwr_addr[bsel]] := cwr_data[bsel];
     cwr[bsel] := CW_FREE;
     undefine cwr_addr[bsel];
     undefine cwr_data[bsel];
   endif;
 
-  -- read return stage: tracker read last cycle, context update now
-  if ret_reg.valid then
-    assert ret_data = op_value(ret_reg.elem, ret_reg.op)
-      "read saw data other than its last write";
-    complete_op(ret_reg);
+  -- returns reach the contexts one cycle after the controller
+  if done_read.valid then
+    assert ctx[done_read.ctx].reads_out > 0 "read response with no read in flight";
+    ctx[done_read.ctx].reads_out := ctx[done_read.ctx].reads_out - 1;
   endif;
-  if rsel != NRID then
-    ret_reg := response;
-    rtrack[rsel].valid := false;
-    undefine rtrack[rsel].ctx;
-    undefine rtrack[rsel].op;
-    undefine rtrack[rsel].tag;
-    undefine rtrack[rsel].elem;
-    undefine rtrack[rsel].addr;
-    undefine rtrack[rsel].last;
-  else
-    undefine ret_reg;
-    ret_reg.valid := false;
-    undefine ret_data;
+  if done_write.valid then
+    assert ctx[done_write.ctx].write_out "write response with no write in flight";
+    ctx[done_write.ctx].write_out := false;
   endif;
 
-  -- write return: flop tracker, update in the same cycle
-  if bsel != NWID then
-    complete_op(wtrack[bsel]);
-    undefine wtrack[bsel];
-    wtrack[bsel].valid := false;
-  endif;
-
-  -- AR channel
+  -- AR queue to the controller
   if ar_fire then
-    crd[ar_pick_id] := CR_HELD;
-    crd_addr[ar_pick_id] := ar_pick.addr;
-    undefine ar_pick;
-    ar_pick.valid := false;
-    undefine ar_pick_id;
+    crd[ar_queue[0].id] := CR_HELD;
+    crd_addr[ar_queue[0].id] := ar_queue[0].addr;
+    for q : arq_t do
+      if q < AR_DEPTH - 1 then
+        ar_queue[q] := ar_queue[q + 1];
+      endif;
+    endfor;
+    clear_issued(ar_queue[AR_DEPTH - 1]);
+    ar_count := ar_count - 1;
+    ar_pending := ar_pending - 1;
   endif;
 
-  -- AW and W through the eager fork
+  -- AR pick stage into the queue and the read tracker
+  if ar_stage.valid then
+    assert ar_count < AR_DEPTH "AR queue overflow";
+    ar_queue[ar_count] := ar_stage;
+    ar_count := ar_count + 1;
+    rtrack[ar_stage.id] := ar_stage;
+  endif;
+  clear_issued(ar_stage);
+
+  -- AW/W fork at the head of the write queue
   if aw_fire then
-    fork[aw_slot].aw_out := true;
-    if w_early > 0 then
-      cwr[fork[aw_slot].wid] := CW_FULL;
-      cwr_data[fork[aw_slot].wid] := w_early_d[0];
-      if w_early > 1 then
-        w_early_d[0] := w_early_d[1];
-      else
-        undefine w_early_d[0];
-      endif;
-      undefine w_early_d[1];
-      w_early := w_early - 1;
+    fork_aw := true;
+    cwr_addr[wqueue[0].id] := wqueue[0].addr;
+    if w_early = 1 then
+      cwr[wqueue[0].id] := CW_FULL;
+      cwr_data[wqueue[0].id] := w_early_d;
+      w_early := 0;
+      undefine w_early_d;
     else
-      cwr[fork[aw_slot].wid] := CW_AW;
-      aw_order[aw_waiting] := fork[aw_slot].wid;
-      aw_waiting := aw_waiting + 1;
+      cwr[wqueue[0].id] := CW_AW;
+      aw_head := wqueue[0].id;
     endif;
-    cwr_addr[fork[aw_slot].wid] := fork[aw_slot].addr;
   endif;
   if w_fire then
-    fork[w_slot].w_out := true;
-    if aw_waiting > 0 then
-      head := aw_order[0];
-      cwr[head] := CW_FULL;
-      cwr_data[head] := fork[w_slot].data;
-      if aw_waiting > 1 then
-        aw_order[0] := aw_order[1];
-      else
-        undefine aw_order[0];
+    fork_w := true;
+    if aw_head != NWID then
+      cwr[aw_head] := CW_FULL;
+      cwr_data[aw_head] := op_value(wqueue[0].elem, wqueue[0].op);
+      aw_head := NWID;
+    else
+      w_early := 1;
+      w_early_d := op_value(wqueue[0].elem, wqueue[0].op);
+    endif;
+  endif;
+  leave := wq_count > 0 & fork_aw & fork_w;
+  if leave then
+    for q : wq_t do
+      if q < WQ_DEPTH - 1 then
+        wqueue[q] := wqueue[q + 1];
       endif;
-      undefine aw_order[1];
-      aw_waiting := aw_waiting - 1;
-    else
-      w_early_d[w_early] := fork[w_slot].data;
-      w_early := w_early + 1;
-    endif;
+    endfor;
+    clear_issued(wqueue[WQ_DEPTH - 1]);
+    wq_count := wq_count - 1;
+    wq_pending := wq_pending - 1;
+    fork_aw := false;
+    fork_w := false;
   endif;
 
-  -- retire fork entries whose two branches are done
-  if fork_count > 0 & fork[0].aw_out & fork[0].w_out then
-    if fork_count > 1 then
-      fork[0] := fork[1];
-    else
-      undefine fork[0];
-      fork[0].valid := false;
-    endif;
-    undefine fork[1];
-    fork[1].valid := false;
-    fork_count := fork_count - 1;
-  endif;
-
-  -- write pipe advances into the fork
+  -- write data pipe into the queue
   if wpipe[WPIPE - 1].valid then
-    fork[fork_count] := wpipe[WPIPE - 1];
-    fork[fork_count].aw_out := false;
-    fork[fork_count].w_out := false;
-    fork_count := fork_count + 1;
+    assert wq_count < WQ_DEPTH "write queue overflow";
+    wqueue[wq_count] := wpipe[WPIPE - 1];
+    wq_count := wq_count + 1;
   endif;
   for s := WPIPE - 1 to 1 by -1 do
     wpipe[s] := wpipe[s - 1];
   endfor;
-  undefine wpipe[0];
-  wpipe[0].valid := false;
+  wpipe[0] := aw_stage;
+  if aw_stage.valid then
+    wtrack[aw_stage.id] := aw_stage;
+  endif;
+  clear_issued(aw_stage);
 
-  -- AR pick
+  -- pickers
   if take_read then
-    rid_new := first_free_rid();
-    ar_pick.valid := true;
-    ar_pick.ctx := pick_ctx(rpick);
-    ar_pick.op := pick_op(rpick);
-    ar_pick.tag := ctx[pick_ctx(rpick)].tag;
-    ar_pick.elem := ctx[pick_ctx(rpick)].elem;
-    ar_pick.addr := ctx[pick_ctx(rpick)].addr;
-    ar_pick.last := last_to_issue(pick_ctx(rpick), pick_op(rpick));
-    ar_pick_id := rid_new;
-    rtrack[rid_new] := ar_pick;
-    ctx[pick_ctx(rpick)].ops[pick_op(rpick)] := OP_PICKED;
-    if ar_pick.last then clear_context(pick_ctx(rpick)); endif;
+    id_r := first_free_rid();
+    pick.valid := true;
+    pick.ctx := rpick;
+    pick.op := ctx[rpick].next_op;
+    pick.elem := ctx[rpick].elem;
+    pick.addr := ctx[rpick].addr;
+    pick.id := id_r;
+    ar_stage := pick;
+    ar_pending := ar_pending + 1;
+    ctx[rpick].next_op := ctx[rpick].next_op + 1;
+    ctx[rpick].reads_out := ctx[rpick].reads_out + 1;
   endif;
-
-  -- AW pick into the write data pipe
   if take_write then
-    wid_new := first_free_wid();
-    incoming.valid := true;
-    incoming.ctx := pick_ctx(wpick);
-    incoming.op := pick_op(wpick);
-    incoming.tag := ctx[pick_ctx(wpick)].tag;
-    incoming.addr := ctx[pick_ctx(wpick)].addr;
-    incoming.data := op_value(ctx[pick_ctx(wpick)].elem, pick_op(wpick));
-    incoming.wid := wid_new;
-    incoming.last := last_to_issue(pick_ctx(wpick), pick_op(wpick));
-    incoming.aw_out := false;
-    incoming.w_out := false;
-    wpipe[0] := incoming;
-    wtrack[wid_new].valid := true;
-    wtrack[wid_new].ctx := incoming.ctx;
-    wtrack[wid_new].op := incoming.op;
-    wtrack[wid_new].tag := incoming.tag;
-    wtrack[wid_new].elem := ctx[pick_ctx(wpick)].elem;
-    wtrack[wid_new].addr := incoming.addr;
-    wtrack[wid_new].last := incoming.last;
-    ctx[pick_ctx(wpick)].ops[pick_op(wpick)] := OP_PICKED;
-    if incoming.last then clear_context(pick_ctx(wpick)); endif;
+    id_w := first_free_wid();
+    pick.valid := true;
+    pick.ctx := wpick;
+    pick.op := ctx[wpick].next_op;
+    pick.elem := ctx[wpick].elem;
+    pick.addr := ctx[wpick].addr;
+    pick.id := id_w;
+    aw_stage := pick;
+    wq_pending := wq_pending + 1;
+    ctx[wpick].next_op := ctx[wpick].next_op + 1;
+    ctx[wpick].write_out := true;
   endif;
 
-  -- abort drops every op not yet picked
-  if abort then
-    aborting := true;
-    for c : ctx_t do
-      if ctx[c].busy then
-        for k : op_t do
-          if ctx[c].ops[k] = OP_WAIT then ctx[c].ops[k] := OP_DONE; endif;
-        endfor;
-        if forall k : op_t do ctx[c].ops[k] = OP_DONE endforall then
-          clear_context(c);
-        endif;
-      endif;
-    endfor;
-  endif;
-
-  -- step admission
-  if aborting & !abort & engine_empty() then
-    aborting := false;
-    seq_elem := 0;
-    seq_pos := 0;
-    seq_prev_wr := true;
-    run_done := true;
-  elsif aborting then
-    -- hold the sequencer
-  elsif step_fire then
-    new_ctx := first_free_context();
-    ctx[new_ctx].busy := true;
-    ctx[new_ctx].addr := walk_addr(seq_elem, seq_pos);
-    ctx[new_ctx].elem := seq_elem;
-    ctx[new_ctx].tag := next_tag;
-    for k : op_t do ctx[new_ctx].ops[k] := OP_WAIT; endfor;
-    next_tag := (next_tag + 1) % 4;
+  -- release, halt and admission
+  for c : ctx_t do
+    if halt | releases(c) then
+      ctx[c].busy := false;
+    endif;
+  endfor;
+  if admit then
+    ctx[slot].busy := true;
+    ctx[slot].addr := walk_addr(seq_elem, seq_pos);
+    ctx[slot].elem := seq_elem;
+    ctx[slot].next_op := 0;
     seq_pos := seq_pos + 1;
-  elsif seq_pos = NADDR then
+  elsif !aborting & !abort & seq_pos = NADDR then
     seq_prev_wr := elem_has_write(seq_elem);
     if seq_elem = NELEM - 1 then
       seq_elem := 0;
@@ -614,6 +513,18 @@ begin
     endif;
     seq_pos := 0;
   endif;
+  empty_q := was_drained & !admit;
+
+  -- abort ends once the unit has drained
+  if abort then
+    aborting := true;
+  elsif aborting & was_drained & ar_count = 0 & wq_count = 0 then
+    aborting := false;
+    seq_elem := 0;
+    seq_pos := 0;
+    seq_prev_wr := true;
+    run_done := true;
+  endif;
 end;
 endruleset;
 
@@ -621,13 +532,17 @@ endruleset;
 -- Properties
 -- ============================================================================
 
+-- Every read answered by the controller returns its op's expected value
+invariant "a read returns the last write to its address in program order"
+  r_stage.valid -> r_data = op_value(r_stage.elem, r_stage.op);
+
 invariant "read and write of one address never at the controller together"
   forall r : rid_t do forall w : wid_t do
     !(crd[r] = CR_HELD & cwr[w] != CW_FREE & crd_addr[r] = cwr_addr[w])
   endforall endforall;
 
-invariant "fork never overflows"
-  fork_count + pipe_count() <= FORK_DEPTH;
+invariant "W never runs ahead of AW by more than the fork allows"
+  w_early = 0 | aw_head = NWID;
 
-liveness "a run can always complete"
+liveness "a run, aborted or not, can always complete"
   run_done;
