@@ -1,0 +1,1 @@
+rtl/checkers/ow_addr_chk.sv

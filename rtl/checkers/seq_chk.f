@@ -1,0 +1,1 @@
+rtl/checkers/ow_seq_chk.sv

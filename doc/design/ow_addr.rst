@@ -1,0 +1,87 @@
+.. ===========================================================================
+.. ow_addr.rst : run-time address map
+.. ===========================================================================
+
+=====================
+Owerri-MBIST ow_addr
+=====================
+
+1 Design
+========
+
+ow_addr applies the bit-select map of the interface specification (section
+5.2) in three places: it encodes the physical address of each step into its
+AXI address, decodes the AXI address of each returning read, and decodes
+rank and row of four mission addresses for the firewall. The modules are
+listed in the table below.
+
+============  ===============================================================
+Module        Function
+============  ===============================================================
+ow_addr       Step buffer, return register, firewall lanes
+ow_addr_enc   Physical to AXI address, combinational
+ow_addr_dec   AXI to physical address, combinational
+============  ===============================================================
+
+The ports are fixed by the top level and are listed in the table below.
+
+=========  ===================  ==============================================
+Port       Type                 Use
+=========  ===================  ==============================================
+clk        logic                320 MHz clock
+rst_n      logic                BIST reset
+cfg        ow_cfg_if.unit       ``map``
+step_in    ow_step_if.sink      steps from the sequencer
+step_out   ow_step_if.source    steps with ``addr`` filled, to issue
+ret_in     ow_rret_if.sink      read returns from issue
+ret_out    ow_rdec_if.source    decoded read returns, to compare
+fwdec      ow_fwdec_if.map      four mission addresses in, rank and row out
+=========  ===================  ==============================================
+
+2 Encoder
+=========
+
+AXI bit *j* is the OR of every physical bit whose select is *j*, so an AXI
+bit that no select names is zero. With a map that passes the map check each
+AXI bit has at most one source. The encoder sits in front of an ``ow_eb``
+elastic buffer, so ``step_in.ready`` and ``step_out.valid`` come from flops,
+the stage passes one step a cycle, and a step appears on ``step_out`` one
+cycle after it is accepted.
+
+3 Decoders
+==========
+
+Physical bit *i* is AXI bit ``sel[i]``, and a select above 39 gives zero.
+Read returns pass through one register with no stall. ``ret_in.ready`` is tied
+high, ``ret_out.valid`` is ``ret_in.valid`` one cycle later, and
+``ret_out.ready`` is not used. Every field other than the address is passed
+along unchanged. Only the valid flop is reset.
+
+The four firewall lanes (traffic manager AR and AW, CPU AR and AW) are
+decoded combinationally, so the firewall sees rank and row in the cycle of
+the request.
+
+4 Verification
+==============
+
+The testbench ``dv/tb/ow_addr_tb.sv`` gives the map and every channel a flat
+port. ``dv/tests/test_addr.py`` computes expected values with its own encoder
+and decoder written from the interface specification section 5.2. The tests
+are listed in the table below and run under ``make test``.
+
+================  ===========================================================
+Test              Scope
+================  ===========================================================
+reset_map         the reset map of the specification: 150 steps encoded under
+                  backpressure, decoded returns, 50 firewall cycles
+random_maps       the same for 8 random maps that pass the map check
+reset_mid_stream  reset with steps buffered, a step in the first cycle after
+================  ===========================================================
+
+The round trip feeds every encoded step address back as a read return and
+checks that the decoded physical address equals the step's own and that the
+other fields are unchanged.
+
+The bound checker ``ow_addr_chk`` asserts persistency on both step channels,
+that ``ret_in.ready`` stays high, that a decoded return follows its input by
+exactly one cycle, and that compare never stalls a decoded return.

@@ -1,0 +1,736 @@
+# ============================================================================
+# test_seq.py : sequencer unit tests against the walk model
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+import walk_model as wm
+
+# ============================================================================
+# Encodings
+# ============================================================================
+ST_IDLE, ST_WAIT, ST_ACTIVE, ST_ABORTING = 0, 1, 2, 3
+ST_DONE, ST_ABORTED, ST_PROG_ERROR, ST_FATAL, ST_STOPPING = 4, 5, 6, 7, 8
+FINAL_STATES = (ST_DONE, ST_ABORTED, ST_PROG_ERROR, ST_FATAL)
+
+GEOMETRY_FULL = {"col": 127, "row": 0x1FFFF, "ba": 3, "bg": 3, "rank": 3}
+ZERO = {name: 0 for name in wm.FIELDS}
+CYCLE_LIMIT = 20000
+
+
+def span(col=(0, 0), row=(0, 0), ba=(0, 0), bg=(0, 0), rank=(0, 0)):
+    pairs = {"col": col, "row": row, "ba": ba, "bg": bg, "rank": rank}
+    return ({k: v[0] for k, v in pairs.items()},
+            {k: v[1] for k, v in pairs.items()})
+
+
+def pack_ranges(ranges):
+    value = 0
+    for index, (first, last) in enumerate(ranges):
+        word = (wm.pack_phys(first) << 30) | wm.pack_phys(last)
+        value |= word << (60 * index)
+    return value
+
+
+def pack_windows(windows):
+    value = 0
+    for index, (valid, rank, row_first, row_last) in enumerate(windows):
+        word = (valid << 36) | (rank << 34) | (row_first << 17) | row_last
+        value |= word << (37 * index)
+    return value
+
+
+# ============================================================================
+# Testbench
+# ============================================================================
+class Bench:
+    def __init__(self, dut, seed, ready_chance=0.7):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ready_chance = ready_chance
+        self.steps = []
+        self.events = []
+        self.cycle = 0
+        self.states = []
+        self.step_cycles = []
+        self.issue_idle = 1
+        self.busy_after_step = 0
+        self.hold_busy = 0
+
+    async def start_clock(self):
+        cocotb.start_soon(Clock(self.dut.clk, 3200, unit="ps").start())
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in ("mode", "diag_index", "geometry", "ranges", "windows",
+                     "prog_we", "prog_waddr", "prog_wdata", "cmd_start",
+                     "cmd_abort", "cmp_busy", "fmap_busy", "fatal",
+                     "fatal_code", "step_ready"):
+            getattr(dut, name).value = 0
+        dut.issue_idle.value = 1
+        dut.mission_drained.value = 1
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def load(self, program, cfg):
+        dut = self.dut
+        words = list(program) + [0] * (wm.PROG_DEPTH - len(program))
+        await FallingEdge(dut.clk)
+        for index, word in enumerate(words):
+            dut.prog_we.value = 1
+            dut.prog_waddr.value = index
+            dut.prog_wdata.value = word
+            await FallingEdge(dut.clk)
+        dut.prog_we.value = 0
+        dut.mode.value = cfg.mode
+        dut.diag_index.value = cfg.diag_index
+        dut.geometry.value = wm.pack_phys(cfg.geometry)
+        dut.ranges.value = pack_ranges(cfg.ranges)
+        dut.windows.value = pack_windows(cfg.windows)
+
+    async def monitor(self):
+        """Samples the step channel and events once a cycle, drives ready
+        and a small issue model that goes busy after each accepted step."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            ready = int(self.rng.random() < self.ready_chance)
+            dut.step_ready.value = ready
+            if self.busy_after_step > 0:
+                self.busy_after_step -= 1
+            idle = int(self.busy_after_step == 0 and self.hold_busy == 0)
+            dut.issue_idle.value = idle
+            await ReadOnly()
+            self.cycle += 1
+            valid = int(dut.step_valid.value)
+            self.states.append(int(dut.state.value))
+            if valid and ready:
+                self.steps.append(self.sample_step())
+                self.step_cycles.append(self.cycle)
+                self.busy_after_step = self.rng.randint(0, 12)
+            for name in ("ev_done", "ev_prog_error", "ev_fatal", "run_start"):
+                if int(getattr(dut, name).value):
+                    self.events.append((self.cycle, name))
+
+    def sample_step(self):
+        dut = self.dut
+        count = int(dut.step_op_count.value)
+        ops_word = int(dut.step_ops.value)
+        ops = [((ops_word >> (2 * k)) & 1, (ops_word >> (2 * k + 1)) & 1)
+               for k in range(count)]
+        assert int(dut.step_addr.value) == 0, "step address not zero"
+        return {
+            "phys": int(dut.step_phys.value),
+            "ops": ops,
+            "background": int(dut.step_background.value),
+            "element": int(dut.step_element.value),
+            "iteration": int(dut.step_iteration.value),
+            "fence": int(dut.step_fence.value),
+            "row_order": int(dut.step_row_order.value),
+        }
+
+    async def pulse(self, name):
+        await FallingEdge(self.dut.clk)
+        getattr(self.dut, name).value = 1
+        await FallingEdge(self.dut.clk)
+        getattr(self.dut, name).value = 0
+
+    async def wait_final(self, limit=CYCLE_LIMIT):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            state = int(self.dut.state.value)
+            if state in FINAL_STATES:
+                # Let the monitor sample the cycle of the change
+                await FallingEdge(self.dut.clk)
+                await FallingEdge(self.dut.clk)
+                return state
+        raise AssertionError("run did not finish within %d cycles" % limit)
+
+    async def run(self, program, cfg):
+        self.steps = []
+        self.events = []
+        await self.load(program, cfg)
+        await self.pulse("cmd_start")
+        return await self.wait_final()
+
+    def check_outcome(self, state, expected, label):
+        dut = self.dut
+        compare_steps(self.steps, expected.steps, label)
+        if expected.error:
+            assert state == ST_PROG_ERROR, "%s: state %d" % (label, state)
+            assert int(dut.error.value) == expected.error, \
+                "%s: error %d, expected %d" % (label, int(dut.error.value),
+                                               expected.error)
+            assert int(dut.error_index.value) == expected.index, \
+                "%s: index %d, expected %d" % (
+                    label, int(dut.error_index.value), expected.index)
+            assert sum(1 for _, n in self.events if n == "ev_prog_error") == 1
+        else:
+            assert state == ST_DONE, "%s: state %d" % (label, state)
+            assert int(dut.error.value) == 0
+            assert sum(1 for _, n in self.events if n == "ev_done") == 1
+        assert sum(1 for _, n in self.events if n == "run_start") == 1
+
+
+def compare_steps(seen, expected, label):
+    for number, (got, want) in enumerate(zip(seen, expected)):
+        if got != want:
+            raise AssertionError(
+                "%s: step %d differs\n  seen     %s (%s)\n  expected %s (%s)"
+                % (label, number, got, wm.unpack_phys(got["phys"]), want,
+                   wm.unpack_phys(want["phys"])))
+    assert len(seen) == len(expected), \
+        "%s: %d steps, expected %d" % (label, len(seen), len(expected))
+
+
+async def bench_up(dut, seed, ready_chance=0.7):
+    bench = Bench(dut, seed, ready_chance)
+    await bench.start_clock()
+    await bench.reset()
+    cocotb.start_soon(bench.monitor())
+    return bench
+
+
+def small_config(ranges, mode=wm.MODE_OFFLINE, windows=None, diag_index=0):
+    ranges = list(ranges) + [span()] * (4 - len(ranges))
+    return wm.Config(ranges, dict(GEOMETRY_FULL), mode, windows, diag_index)
+
+
+# ============================================================================
+# Walks
+# ============================================================================
+@cocotb.test()
+async def walk_every_order(dut):
+    """Every fast axis and direction over a range where all fields vary."""
+    bench = await bench_up(dut, 11)
+    ranges = [span(col=(1, 3), row=(5, 7), ba=(0, 1), bg=(1, 2), rank=(2, 3)),
+              span(col=(126, 127), row=(0x1FFFE, 0x1FFFF), ba=(2, 3),
+                   bg=(0, 1), rank=(0, 1)),
+              span(col=(9, 9), row=(300, 300), ba=(3, 3), bg=(2, 2),
+                   rank=(1, 1))]
+    cfg = small_config(ranges)
+    program = []
+    for fast in range(3):
+        for down in range(2):
+            for range_sel in range(3):
+                program.append(wm.element(range_sel, [(0, 0)], down, fast))
+    program.append(wm.end())
+    state = await bench.run(program, cfg)
+    bench.check_outcome(state, wm.run_program(program, cfg), "orders")
+
+
+@cocotb.test()
+async def walk_random_ranges(dut):
+    """Random ranges, orders, backgrounds and op lists."""
+    bench = await bench_up(dut, 12, ready_chance=0.5)
+    rng = random.Random(1212)
+    for trial in range(6):
+        ranges = []
+        for _ in range(4):
+            first, last = {}, {}
+            for name, width in wm.WIDTHS.items():
+                low = rng.randrange(1 << width)
+                size = rng.choice([0, 0, 1, 2]) if name != "col" else \
+                    rng.choice([0, 1, 3])
+                high = min(low + size, (1 << width) - 1)
+                first[name], last[name] = low, high
+            ranges.append((first, last))
+        cfg = small_config(ranges)
+        program = []
+        for _ in range(rng.randint(3, 8)):
+            ops = [(rng.randint(0, 1), rng.randint(0, 1))
+                   for _ in range(rng.randint(1, 6))]
+            program.append(wm.element(rng.randrange(4), ops, rng.randint(0, 1),
+                                      rng.randrange(3), rng.randrange(8)))
+        program.append(wm.end())
+        state = await bench.run(program, cfg)
+        bench.check_outcome(state, wm.run_program(program, cfg),
+                            "random %d" % trial)
+
+
+@cocotb.test()
+async def walk_full_small_geometry(dut):
+    """A full range of a small geometry, both directions, row fastest."""
+    bench = await bench_up(dut, 13, ready_chance=0.9)
+    first = dict(ZERO)
+    last = {"col": 3, "row": 3, "ba": 1, "bg": 1, "rank": 1}
+    cfg = wm.Config([(first, last)] + [span()] * 3, last)
+    program = [wm.element(0, [(1, 0)], 0, 1), wm.element(0, [(0, 0), (1, 1)], 1, 1),
+               wm.end()]
+    state = await bench.run(program, cfg)
+    bench.check_outcome(state, wm.run_program(program, cfg), "full")
+
+
+# ============================================================================
+# Loops, fences and row order
+# ============================================================================
+@cocotb.test()
+async def loops_nested(dut):
+    """Loops two to four deep, shared last instructions, iteration numbers."""
+    bench = await bench_up(dut, 21)
+    ranges = [span(col=(0, 1)), span(row=(4, 5), bg=(0, 1)), span(rank=(1, 1))]
+    cfg = small_config(ranges)
+    programs = [
+        [wm.element(0, [(1, 0)]), wm.loop(3, 3), wm.element(0, [(0, 0), (1, 1)]),
+         wm.element(1, [(0, 1)], 1, 2), wm.element(2, [(0, 0)]), wm.end()],
+        [wm.loop(5, 2), wm.loop(3, 3), wm.element(0, [(0, 0)]),
+         wm.element(1, [(1, 0)]), wm.loop(5, 2), wm.element(2, [(0, 1)]),
+         wm.end()],
+        [wm.loop(6, 2), wm.loop(6, 2), wm.loop(6, 2), wm.loop(6, 3),
+         wm.element(0, [(0, 0)]), wm.pause(2), wm.element(2, [(1, 0)], 1),
+         wm.element(1, [(0, 0), (0, 1)]), wm.end()],
+        [wm.loop(2, 2100), wm.element(2, [(0, 0)]), wm.element(2, [(1, 0)]),
+         wm.end()],
+    ]
+    for number, program in enumerate(programs):
+        state = await bench.run(program, cfg)
+        bench.check_outcome(state, wm.run_program(program, cfg),
+                            "loops %d" % number)
+
+
+@cocotb.test()
+async def fence_and_row_order(dut):
+    """Fence bits across reads, writes, mixed elements, hammer and pause."""
+    bench = await bench_up(dut, 22, ready_chance=0.6)
+    ranges = [span(col=(0, 2)), span(row=(1, 2), col=(5, 6))]
+    cfg = small_config(ranges)
+    program = [
+        wm.element(0, [(0, 0)]), wm.element(0, [(0, 1)]),
+        wm.element(0, [(1, 0)]), wm.element(0, [(0, 0)]),
+        wm.element(1, [(0, 0), (1, 1)]), wm.element(1, [(0, 1), (0, 0)]),
+        wm.hammer(3, 9, 1, 2, 0, 2), wm.element(0, [(0, 0)]),
+        wm.element(0, [(1, 1)]), wm.hammer(7, 8, 0, 0, 1, 0),
+        wm.element(0, [(0, 1)]), wm.pause(5), wm.element(1, [(0, 0)]),
+        wm.element(1, [(1, 0), (1, 1), (0, 1)]), wm.end(),
+    ]
+    state = await bench.run(program, cfg)
+    bench.check_outcome(state, wm.run_program(program, cfg), "fence")
+
+
+# ============================================================================
+# Hammer and pause
+# ============================================================================
+@cocotb.test()
+async def hammer_and_pause(dut):
+    """Hammer steps, and a pause that waits for idle and then its cycles."""
+    bench = await bench_up(dut, 31)
+    cfg = small_config([span(col=(0, 3))])
+    program = [wm.element(0, [(1, 0)]),
+               wm.hammer(0x1ABCD, 0x00123, 2, 1, 3, 5),
+               wm.pause(200), wm.element(0, [(0, 0)]), wm.end()]
+    await bench.load(program, cfg)
+    await bench.pulse("cmd_start")
+    # Hold issue busy across the pause so its count starts late
+    for _ in range(3000):
+        await FallingEdge(dut.clk)
+        if len(bench.steps) == 14:
+            break
+    bench.hold_busy = 1
+    await FallingEdge(dut.clk)
+    held_at = bench.cycle
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+    assert len(bench.steps) == 14, "step emitted while the pause waited"
+    bench.hold_busy = 0
+    released = bench.cycle
+    state = await bench.wait_final()
+    await FallingEdge(dut.clk)
+    expected = wm.run_program(program, cfg)
+    bench.check_outcome(state, expected, "hammer-pause")
+    gap = bench.step_cycles[14] - released
+    assert gap >= 200, "pause ended %d cycles after idle" % gap
+    assert held_at > 0
+
+
+# ============================================================================
+# Program errors
+# ============================================================================
+@cocotb.test()
+async def program_errors(dut):
+    """Every program error code with its index."""
+    bench = await bench_up(dut, 41)
+    good = span(col=(0, 1), row=(10, 12))
+    geometry = {"col": 15, "row": 100, "ba": 1, "bg": 2, "rank": 1}
+    bad_ranges = [
+        span(col=(2, 1)), span(row=(5, 4)), span(ba=(1, 0)), span(bg=(2, 1)),
+        span(rank=(1, 0)), span(col=(0, 16)), span(row=(0, 101)),
+        span(ba=(0, 2)), span(bg=(0, 3)), span(rank=(0, 2)),
+    ]
+    cases = []
+    for opcode in range(5, 16):
+        cases.append(("opcode %d" % opcode, [good], [
+            wm.element(0, [(1, 0)]), opcode << 60, wm.end()], wm.MODE_OFFLINE))
+    for count in (0, 7):
+        cases.append(("op count %d" % count, [good], [
+            wm.element(0, [(1, 0)]), wm.element(0, [(0, 0)], op_count=count),
+            wm.end()], wm.MODE_OFFLINE))
+    for number, bad in enumerate(bad_ranges):
+        cases.append(("range %d" % number, [good, bad], [
+            wm.element(0, [(1, 0)]), wm.loop(2, 2), wm.element(0, [(0, 0)]),
+            wm.element(1, [(0, 0)]), wm.end()], wm.MODE_OFFLINE))
+    cases += [
+        ("loop count 0", [good], [wm.element(0, [(1, 0)]), wm.loop(2, 0),
+                                  wm.element(0, [(0, 0)]), wm.end()],
+         wm.MODE_OFFLINE),
+        ("loop last own", [good], [wm.loop(0, 2), wm.end()], wm.MODE_OFFLINE),
+        ("loop last below", [good], [wm.element(0, [(0, 0)]), wm.loop(0, 2),
+                                     wm.end()], wm.MODE_OFFLINE),
+        ("loop five deep", [good], [wm.loop(6, 2), wm.loop(6, 2),
+                                    wm.loop(6, 2), wm.loop(6, 2),
+                                    wm.loop(6, 2), wm.element(0, [(0, 0)]),
+                                    wm.element(0, [(0, 0)]), wm.end()],
+         wm.MODE_OFFLINE),
+        ("loop inner after outer", [good], [
+            wm.loop(3, 2), wm.element(0, [(0, 0)]), wm.loop(4, 2),
+            wm.element(0, [(1, 0)]), wm.element(0, [(0, 0)]), wm.end()],
+         wm.MODE_OFFLINE),
+        ("past the end", [span()], [wm.element(0, [(0, 0)])] * 64,
+         wm.MODE_OFFLINE),
+        ("past the end in a loop", [span()],
+         [wm.element(0, [(0, 0)])] * 61 + [wm.loop(63, 2), wm.element(0, [(0, 0)]),
+                                          wm.element(0, [(1, 0)])],
+         wm.MODE_OFFLINE),
+    ]
+    windows = [(1, 0, 8, 20), (0, 0, 0, 0x1FFFF), (1, 1, 0, 50), (0, 0, 0, 0)]
+    cases += [
+        ("window none", [good], [wm.element(0, [(0, 0)]), wm.end()],
+         wm.MODE_ONLINE, [(0, 0, 0, 0x1FFFF)] * 4),
+        ("window rank", [good, span(row=(10, 12), rank=(0, 1))],
+         [wm.element(0, [(0, 0)]), wm.element(1, [(0, 0)]), wm.end()],
+         wm.MODE_ONLINE, windows),
+        ("window rows", [good, span(row=(7, 12))],
+         [wm.element(0, [(0, 0)]), wm.element(1, [(0, 0)]), wm.end()],
+         wm.MODE_ONLINE, windows),
+        ("window last row", [good, span(row=(19, 21))],
+         [wm.element(0, [(0, 0)]), wm.element(1, [(0, 0)]), wm.end()],
+         wm.MODE_ONLINE, windows),
+        ("window other rank", [span(row=(40, 50), rank=(1, 1)),
+                               span(row=(40, 51), rank=(1, 1))],
+         [wm.element(0, [(1, 0)]), wm.element(1, [(0, 0)]), wm.end()],
+         wm.MODE_ONLINE, windows),
+        ("offline ignores windows", [span(row=(40, 51), rank=(1, 1))],
+         [wm.element(0, [(1, 0)]), wm.end()], wm.MODE_OFFLINE,
+         [(0, 0, 0, 0)] * 4),
+    ]
+    for case in cases:
+        label, ranges, program = case[0], case[1], case[2]
+        mode = case[3]
+        window_list = case[4] if len(case) > 4 else None
+        cfg = wm.Config(list(ranges) + [span()] * (4 - len(ranges)),
+                        geometry, mode, window_list)
+        expected = wm.run_program(program, cfg)
+        if label.startswith("window") or label.startswith("loop") or \
+                label.startswith("past") or label.startswith("range") or \
+                label.startswith("op") or label.startswith("opcode"):
+            assert expected.error != 0 or label.startswith("offline"), label
+        state = await bench.run(program, cfg)
+        bench.check_outcome(state, expected, label)
+
+
+# ============================================================================
+# Run control
+# ============================================================================
+@cocotb.test()
+async def abort_mid_element(dut):
+    """Abort under backpressure, then a fresh run from the start."""
+    bench = await bench_up(dut, 51, ready_chance=0.4)
+    cfg = small_config([span(col=(0, 127), row=(0, 3))])
+    program = [wm.element(0, [(1, 0)]), wm.element(0, [(0, 0), (1, 1)], 1),
+               wm.end()]
+    await bench.load(program, cfg)
+    await bench.pulse("cmd_start")
+    for _ in range(150):
+        await FallingEdge(dut.clk)
+    bench.hold_busy = 1
+    await bench.pulse("cmd_abort")
+    taken = len(bench.steps)
+    for _ in range(50):
+        await FallingEdge(dut.clk)
+        assert int(dut.state.value) == ST_ABORTING
+        assert int(dut.halt.value) == 1
+        assert int(dut.busy.value) == 1
+    assert len(bench.steps) <= taken + 1, "new steps after abort"
+    bench.hold_busy = 0
+    state = await bench.wait_final()
+    assert state == ST_ABORTED
+    await FallingEdge(dut.clk)
+    assert int(dut.halt.value) == 0 and int(dut.busy.value) == 0
+    expected = wm.run_program(program, cfg).steps
+    compare_steps(bench.steps[:taken], expected[:taken], "abort prefix")
+    assert sum(1 for _, n in bench.events if n == "ev_done") == 1
+    # Abort while not busy has no effect
+    await bench.pulse("cmd_abort")
+    await FallingEdge(dut.clk)
+    assert int(dut.state.value) == ST_ABORTED
+    small = small_config([span(col=(3, 5))])
+    program = [wm.element(0, [(0, 1)], 1), wm.end()]
+    state = await bench.run(program, small)
+    bench.check_outcome(state, wm.run_program(program, small), "after abort")
+
+
+@cocotb.test()
+async def offline_start_waits_for_drain(dut):
+    """Offline START stays in WAIT_DRAIN until the mission side is drained;
+    online START goes straight on."""
+    bench = await bench_up(dut, 61)
+    cfg = small_config([span(col=(0, 3))])
+    program = [wm.element(0, [(1, 0)]), wm.end()]
+    await bench.load(program, cfg)
+    dut.mission_drained.value = 0
+    await bench.pulse("cmd_start")
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+        assert int(dut.state.value) == ST_WAIT
+        assert int(dut.busy.value) == 1 and int(dut.run_active.value) == 0
+    assert not bench.steps
+    assert [n for _, n in bench.events] == ["run_start"]
+    dut.mission_drained.value = 1
+    state = await bench.wait_final()
+    bench.check_outcome(state, wm.run_program(program, cfg), "drain")
+
+    windows = [(1, 0, 0, 0x1FFFF)] + [(0, 0, 0, 0)] * 3
+    online = small_config([span(col=(0, 3))], wm.MODE_ONLINE, windows)
+    dut.mission_drained.value = 0
+    state = await bench.run(program, online)
+    bench.check_outcome(state, wm.run_program(program, online), "online")
+    dut.mission_drained.value = 1
+
+
+@cocotb.test()
+async def stopping_waits_for_idle(dut):
+    """After END the run stays in STOPPING while issue, compare or the
+    failure map is busy."""
+    bench = await bench_up(dut, 62, ready_chance=1.0)
+    cfg = small_config([span(col=(0, 3))])
+    program = [wm.element(0, [(1, 0)]), wm.end()]
+    await bench.load(program, cfg)
+    bench.hold_busy = 1
+    await bench.pulse("cmd_start")
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+    assert len(bench.steps) == 4
+    for name in ("cmp_busy", "fmap_busy"):
+        bench.hold_busy = 0
+        getattr(dut, name).value = 1
+        for _ in range(40):
+            await FallingEdge(dut.clk)
+            assert int(dut.state.value) == ST_STOPPING, int(dut.state.value)
+            assert int(dut.run_active.value) == 1
+        getattr(dut, name).value = 0
+        if name == "cmp_busy":
+            bench.hold_busy = 1
+            await FallingEdge(dut.clk)
+    state = await bench.wait_final()
+    bench.check_outcome(state, wm.run_program(program, cfg), "stopping")
+
+
+@cocotb.test()
+async def fatal_stops_at_once(dut):
+    """A fatal error stops the run for good, with halt high."""
+    bench = await bench_up(dut, 71, ready_chance=0.3)
+    cfg = small_config([span(col=(0, 127))])
+    program = [wm.element(0, [(1, 0)]), wm.end()]
+    await bench.load(program, cfg)
+    await bench.pulse("cmd_start")
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+    dut.fatal_code.value = 7
+    await bench.pulse("fatal")
+    taken = len(bench.steps)
+    assert int(dut.state.value) == ST_FATAL
+    assert int(dut.halt.value) == 1 and int(dut.busy.value) == 0
+    assert int(dut.error.value) == 7
+    for _ in range(100):
+        await FallingEdge(dut.clk)
+    assert len(bench.steps) <= taken + 1
+    await bench.pulse("cmd_start")
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    assert int(dut.state.value) == ST_FATAL
+    assert [n for _, n in bench.events].count("ev_fatal") == 1
+    assert [n for _, n in bench.events].count("run_start") == 1
+
+
+@cocotb.test()
+async def diagnostic_loop(dut):
+    """Diagnostic mode repeats one element until ABORT, counting repeats."""
+    bench = await bench_up(dut, 81, ready_chance=0.8)
+    windows = [(0, 0, 0, 0), (1, 1, 100, 200), (0, 0, 0, 0), (0, 0, 0, 0)]
+    cfg = small_config([span(col=(0, 2), row=(120, 121), rank=(1, 1))],
+                       wm.MODE_DIAG, windows, diag_index=5)
+    program = [wm.end()] * 5 + [wm.element(0, [(0, 0), (1, 1)], 1, 1), wm.end()]
+    await bench.load(program, cfg)
+    await bench.pulse("cmd_start")
+    while len(bench.steps) < 6 * 40 + 3:
+        await FallingEdge(dut.clk)
+    await bench.pulse("cmd_abort")
+    state = await bench.wait_final()
+    assert state == ST_ABORTED
+    expected = wm.run_program(program, cfg, diag_repeats=45).steps
+    compare_steps(bench.steps, expected[:len(bench.steps)], "diag")
+
+    wrong = small_config([span(col=(0, 2), row=(120, 121), rank=(1, 1))],
+                         wm.MODE_DIAG, windows, diag_index=6)
+    state = await bench.run(program, wrong)
+    bench.check_outcome(state, wm.run_program(program, wrong), "diag opcode")
+    outside = small_config([span(col=(0, 2), row=(90, 121), rank=(1, 1))],
+                           wm.MODE_DIAG, windows, diag_index=5)
+    state = await bench.run(program, outside)
+    bench.check_outcome(state, wm.run_program(program, outside), "diag window")
+
+
+# ============================================================================
+# Throughput
+# ============================================================================
+@cocotb.test()
+async def step_rate(dut):
+    """One step a cycle inside a pass, at most one idle cycle between passes
+    when the sink is always ready."""
+    bench = await bench_up(dut, 91, ready_chance=1.0)
+    cfg = small_config([span(col=(0, 15)), span(row=(3, 3))])
+    program = [wm.element(0, [(0, 0)]), wm.element(0, [(0, 0)], 1),
+               wm.loop(4, 3), wm.element(1, [(0, 0)]),
+               wm.element(0, [(0, 0)]), wm.end()]
+    state = await bench.run(program, cfg)
+    expected = wm.run_program(program, cfg)
+    bench.check_outcome(state, expected, "rate")
+    cycles = bench.step_cycles
+    for number in range(1, len(cycles)):
+        # Consecutive passes of this program have different elements
+        same_pass = (expected.steps[number]["element"] ==
+                     expected.steps[number - 1]["element"])
+        gap = cycles[number] - cycles[number - 1]
+        limit = 1 if same_pass else 2
+        assert gap <= limit, "step %d came %d cycles after the one before" % (
+            number, gap)
+
+
+# ============================================================================
+# Reset
+# ============================================================================
+@cocotb.test()
+async def reset_mid_run(dut):
+    """A reset in mid-element drops the run, and START in the first cycle
+    after the reset runs a fresh program."""
+    bench = await bench_up(dut, 95, ready_chance=0.5)
+    cfg = small_config([span(col=(0, 127))])
+    program = [wm.element(0, [(1, 0)]), wm.end()]
+    await bench.load(program, cfg)
+    await bench.pulse("cmd_start")
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.step_valid.value) == 0
+    assert int(dut.state.value) == ST_IDLE
+    assert int(dut.busy.value) == 0 and int(dut.halt.value) == 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.steps = []
+    bench.events = []
+    dut.cmd_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.cmd_start.value = 0
+    state = await bench.wait_final()
+    bench.check_outcome(state, wm.run_program(program, cfg), "after reset")
+
+
+@cocotb.test()
+async def abort_while_waiting(dut):
+    """ABORT in WAIT_DRAIN and in STOPPING ends in ABORTED."""
+    bench = await bench_up(dut, 96, ready_chance=1.0)
+    cfg = small_config([span(col=(0, 3))])
+    program = [wm.element(0, [(1, 0)]), wm.end()]
+    await bench.load(program, cfg)
+
+    dut.mission_drained.value = 0
+    await bench.pulse("cmd_start")
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    assert int(dut.state.value) == ST_WAIT
+    await bench.pulse("cmd_abort")
+    assert int(dut.state.value) == ST_ABORTING
+    state = await bench.wait_final()
+    assert state == ST_ABORTED and not bench.steps
+    dut.mission_drained.value = 1
+
+    bench.hold_busy = 1
+    await bench.pulse("cmd_start")
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+    assert int(dut.state.value) == ST_STOPPING
+    await bench.pulse("cmd_abort")
+    assert int(dut.state.value) == ST_ABORTING
+    bench.hold_busy = 0
+    state = await bench.wait_final()
+    assert state == ST_ABORTED
+    compare_steps(bench.steps, wm.run_program(program, cfg).steps, "stopping")
+    assert [n for _, n in bench.events].count("ev_done") == 2
+
+
+# ============================================================================
+# Random programs
+# ============================================================================
+def random_block(rng, index, depth, budget):
+    words = []
+    while budget > 0 and index + len(words) < 60:
+        choice = rng.random()
+        here = index + len(words)
+        if choice < 0.2 and depth < 5 and budget >= 2:
+            body = random_block(rng, here + 1, depth + 1,
+                                rng.randint(1, min(budget - 1, 4)))
+            if not body:
+                continue
+            words.append(wm.loop(here + len(body), rng.randint(1, 3)))
+            words.extend(body)
+            budget -= 1 + len(body)
+            continue
+        if choice < 0.3:
+            words.append(wm.hammer(rng.randrange(1 << 17), rng.randrange(1 << 17),
+                                   rng.randrange(4), rng.randrange(4),
+                                   rng.randrange(4), rng.randint(0, 2)))
+        elif choice < 0.35:
+            words.append(wm.pause(rng.randint(0, 20)))
+        else:
+            ops = [(rng.randint(0, 1), rng.randint(0, 1))
+                   for _ in range(rng.randint(1, 6))]
+            words.append(wm.element(rng.randrange(4), ops, rng.randint(0, 1),
+                                    rng.randrange(3), rng.randrange(8)))
+        budget -= 1
+    return words
+
+
+@cocotb.test()
+async def random_programs(dut):
+    """Random programs of elements, loops up to five deep, hammer and pause,
+    some with a broken instruction."""
+    bench = await bench_up(dut, 97, ready_chance=0.6)
+    rng = random.Random(9797)
+    for trial in range(25):
+        ranges = []
+        for _ in range(4):
+            first, last = {}, {}
+            for name, width in wm.WIDTHS.items():
+                low = rng.randrange(1 << width)
+                high = min(low + rng.choice([0, 0, 1]), (1 << width) - 1)
+                first[name], last[name] = low, high
+            ranges.append((first, last))
+        cfg = small_config(ranges)
+        program = random_block(rng, 0, 0, rng.randint(3, 12)) + [wm.end()]
+        if rng.random() < 0.3:
+            spot = rng.randrange(len(program))
+            program[spot] = rng.choice([
+                9 << 60, wm.element(0, [(0, 0)], op_count=0),
+                wm.loop(spot, 2), wm.loop(63, 0)])
+        expected = wm.run_program(program, cfg)
+        state = await bench.run(program, cfg)
+        bench.check_outcome(state, expected, "program %d" % trial)

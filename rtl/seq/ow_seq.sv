@@ -1,0 +1,197 @@
+// ============================================================================
+// ow_seq.sv : program sequencer and run control
+// ============================================================================
+
+module ow_seq
+  import ow_pkg::*;
+  import ow_seq_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          ow_cfg_if.unit    cfg,
+          ow_prog_if.seq    prog,
+          ow_seq_ctl_if.seq ctl,
+          ow_run_if.seq     run,
+          ow_step_if.source step
+);
+
+  // ==========================================================================
+  // Run state
+  // ==========================================================================
+  run_state_e                  state;
+  logic                        stop_error;
+  error_e                      error_code;
+  logic       [PROG_IDX_W-1:0] error_index;
+  logic                        run_start;
+  logic                        ev_done;
+  logic                        ev_prog_error;
+  logic                        ev_fatal;
+
+  logic                        quiet;
+  logic                        emit_finish;
+  logic                        emit_fail;
+  error_e                      emit_fail_code;
+  logic       [PROG_IDX_W-1:0] emit_fail_index;
+  logic                        emit_idle;
+  logic                        drained;
+
+  assign drained = quiet && emit_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state         <= RUN_IDLE;
+      stop_error    <= 1'b0;
+      error_code    <= ERR_NONE;
+      error_index   <= '0;
+      run_start     <= 1'b0;
+      ev_done       <= 1'b0;
+      ev_prog_error <= 1'b0;
+      ev_fatal      <= 1'b0;
+    end else begin
+      run_start     <= 1'b0;
+      ev_done       <= 1'b0;
+      ev_prog_error <= 1'b0;
+      ev_fatal      <= 1'b0;
+
+      if (run.fatal && state != RUN_FATAL) begin
+        state       <= RUN_FATAL;
+        ev_fatal    <= 1'b1;
+        error_code  <= run.fatal_code;
+        error_index <= '0;
+      end else begin
+        unique case (state)
+          RUN_IDLE, RUN_DONE, RUN_ABORTED, RUN_PROG_ERROR: begin
+            if (ctl.start) begin
+              state       <= RUN_WAIT_DRAIN;
+              run_start   <= 1'b1;
+              stop_error  <= 1'b0;
+              error_code  <= ERR_NONE;
+              error_index <= '0;
+            end
+          end
+
+          RUN_WAIT_DRAIN: begin
+            if (ctl.abort) begin
+              state <= RUN_ABORTING;
+            end else if (cfg.mode != MODE_OFFLINE || run.mission_drained) begin
+              state <= RUN_ACTIVE;
+            end
+          end
+
+          RUN_ACTIVE: begin
+            if (ctl.abort) begin
+              state <= RUN_ABORTING;
+            end else if (emit_fail) begin
+              state       <= RUN_STOPPING;
+              stop_error  <= 1'b1;
+              error_code  <= emit_fail_code;
+              error_index <= emit_fail_index;
+            end else if (emit_finish) begin
+              state <= RUN_STOPPING;
+            end
+          end
+
+          RUN_STOPPING: begin
+            if (ctl.abort) begin
+              state <= RUN_ABORTING;
+            end else if (drained && stop_error) begin
+              state         <= RUN_PROG_ERROR;
+              ev_prog_error <= 1'b1;
+            end else if (drained) begin
+              state   <= RUN_DONE;
+              ev_done <= 1'b1;
+            end
+          end
+
+          RUN_ABORTING: begin
+            if (drained) begin
+              state   <= RUN_ABORTED;
+              ev_done <= 1'b1;
+            end
+          end
+
+          RUN_FATAL: ;
+
+          default: state <= RUN_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Drain detection
+  // ==========================================================================
+  logic [DRAIN_W-1:0] quiet_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run.issue_idle || run.cmp_busy || run.fmap_busy || step.valid) begin
+      quiet_count <= '0;
+    end else if (!quiet) begin
+      quiet_count <= quiet_count + 1'b1;
+    end
+  end
+
+  assign quiet = quiet_count == DRAIN_W'(DRAIN_MARGIN);
+
+  // ==========================================================================
+  // Fetch and checks
+  // ==========================================================================
+  logic  pass_valid;
+  logic  pass_ready;
+  pass_t pass;
+
+  ow_seq_fetch u_fetch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .launch    (run_start),
+      .mode      (cfg.mode),
+      .diag_index(cfg.diag_index),
+      .geometry  (cfg.geometry),
+      .ranges    (cfg.ranges),
+      .windows   (cfg.windows),
+      .rd_addr   (prog.rd_addr),
+      .rd_data   (prog.rd_data),
+      .pass_valid(pass_valid),
+      .pass_ready(pass_ready),
+      .pass      (pass)
+  );
+
+  // ==========================================================================
+  // Step emitter
+  // ==========================================================================
+  ow_seq_emit u_emit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .launch    (run_start),
+      .enable    (state == RUN_ACTIVE),
+      .quiet     (quiet),
+      .pass_valid(pass_valid),
+      .pass_ready(pass_ready),
+      .pass      (pass),
+      .step_valid(step.valid),
+      .step_ready(step.ready),
+      .step      (step.step),
+      .finish    (emit_finish),
+      .fail      (emit_fail),
+      .fail_code (emit_fail_code),
+      .fail_index(emit_fail_index),
+      .idle      (emit_idle)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign run.run_start = run_start;
+  assign run.run_active = state == RUN_ACTIVE || state == RUN_ABORTING || state == RUN_STOPPING;
+  assign run.halt = state == RUN_ABORTING || state == RUN_FATAL;
+
+  assign ctl.state = state;
+  assign ctl.error = error_code;
+  assign ctl.error_index = error_index;
+  assign ctl.busy          = state == RUN_WAIT_DRAIN || state == RUN_ACTIVE ||
+                             state == RUN_ABORTING || state == RUN_STOPPING;
+  assign ctl.ev_done = ev_done;
+  assign ctl.ev_prog_error = ev_prog_error;
+  assign ctl.ev_fatal = ev_fatal;
+
+endmodule

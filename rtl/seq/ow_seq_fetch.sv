@@ -1,0 +1,296 @@
+// ============================================================================
+// ow_seq_fetch.sv : instruction fetch, checks and loop control
+// ============================================================================
+
+module ow_seq_fetch
+  import ow_pkg::*;
+  import ow_seq_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       launch,
+    input  mode_e                      mode,
+    input  logic      [PROG_IDX_W-1:0] diag_index,
+    input  geometry_t                  geometry,
+    input  range_t    [    RANGES-1:0] ranges,
+    input  window_t   [   WINDOWS-1:0] windows,
+    output logic      [PROG_IDX_W-1:0] rd_addr,
+    input  logic      [   INSTR_W-1:0] rd_data,
+    output logic                       pass_valid,
+    input  logic                       pass_ready,
+    output pass_t                      pass
+);
+
+  // The program counter has one bit more than an index, so running off the
+  // end of the store shows up as index 64.
+  localparam int unsigned PC_W = PROG_IDX_W + 1;
+  localparam logic [PROG_IDX_W-1:0] LAST_INDEX = PROG_IDX_W'(PROG_DEPTH - 1);
+
+  typedef enum logic [2:0] {
+    FETCH_IDLE   = 3'd0,
+    FETCH_READ   = 3'd1,
+    FETCH_EXEC   = 3'd2,
+    FETCH_UNWIND = 3'd3,
+    FETCH_HALT   = 3'd4
+  } fetch_state_e;
+
+  fetch_state_e                  state;
+  logic         [      PC_W-1:0] pc;
+  logic         [PROG_IDX_W-1:0] index;
+  logic                          past_end;
+  logic         [    ITER_W-1:0] diag_count;
+
+  assign index    = pc[PROG_IDX_W-1:0];
+  assign past_end = pc[PROG_IDX_W];
+  assign rd_addr  = index;
+
+  // ==========================================================================
+  // Instruction views
+  // ==========================================================================
+  // Each format uses only its own fields of the word
+  /* verilator lint_off UNUSEDSIGNAL */
+  opcode_e        opcode;
+  element_instr_t element;
+  loop_instr_t    loop;
+  range_t         span;
+
+  assign opcode  = opcode_e'(rd_data[INSTR_W-1-:4]);
+  assign element = element_instr_t'(rd_data);
+  assign loop    = loop_instr_t'(rd_data);
+  assign span    = ranges[element.range_sel];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Loop stack
+  // ==========================================================================
+  logic                  loop_push;
+  logic                  loop_pop;
+  logic                  loop_again;
+  logic                  loop_empty;
+  logic                  loop_full;
+  logic [PROG_IDX_W-1:0] loop_first;
+  logic [PROG_IDX_W-1:0] loop_last;
+  logic                  loop_final;
+  logic [    ITER_W-1:0] loop_iteration;
+
+  ow_seq_loop u_loop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (launch),
+      .push         (loop_push),
+      .push_first   (index + 1'b1),
+      .push_last    (loop.last),
+      .push_count   (loop.count),
+      .pop          (loop_pop),
+      .again        (loop_again),
+      .empty        (loop_empty),
+      .full         (loop_full),
+      .top_first    (loop_first),
+      .top_last     (loop_last),
+      .top_final    (loop_final),
+      .top_iteration(loop_iteration)
+  );
+
+  // ==========================================================================
+  // Element checks
+  // ==========================================================================
+  logic ops_bad;
+  logic range_bad;
+  logic window_hit;
+  logic window_bad;
+
+  assign ops_bad = element.op_count == '0 || element.op_count > 3'(MAX_OPS);
+
+  assign range_bad =
+      span.first.col > span.last.col || span.last.col > geometry.col_last ||
+      span.first.row > span.last.row || span.last.row > geometry.row_last ||
+      span.first.ba > span.last.ba || span.last.ba > geometry.ba_last ||
+      span.first.bg > span.last.bg || span.last.bg > geometry.bg_last ||
+      span.first.rank > span.last.rank || span.last.rank > geometry.rank_last;
+
+  // A window covers every bank and column of its rows, so only rank and
+  // rows are compared.
+  always_comb begin
+    window_hit = 1'b0;
+    for (int w = 0; w < WINDOWS; w++) begin
+      if (windows[w].valid && span.first.rank == windows[w].rank &&
+          span.last.rank == windows[w].rank && span.first.row >= windows[w].row_first &&
+          span.last.row <= windows[w].row_last) begin
+        window_hit = 1'b1;
+      end
+    end
+  end
+
+  assign window_bad = mode != MODE_OFFLINE && !window_hit;
+
+  // ==========================================================================
+  // Loop checks
+  // ==========================================================================
+  logic loop_bad;
+
+  assign loop_bad = loop.count == '0 || loop.last <= index || loop_full ||
+      (!loop_empty && loop.last > loop_last);
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+  // issue_pass: the instruction hands a pass to the emitter
+  // terminal: the program ends after that pass
+  pass_kind_e issue_kind;
+  error_e     issue_error;
+  logic       issue_pass;
+  logic       terminal;
+  logic       enter_loop;
+
+  always_comb begin
+    issue_kind  = PASS_ERROR;
+    issue_error = ERR_NONE;
+    issue_pass  = 1'b1;
+    terminal    = 1'b0;
+    enter_loop  = 1'b0;
+
+    if (past_end) begin
+      issue_error = ERR_OPCODE;
+      terminal    = 1'b1;
+    end else if (mode == MODE_DIAG && opcode != OPC_ELEMENT) begin
+      issue_error = ERR_OPCODE;
+      terminal    = 1'b1;
+    end else begin
+      unique case (opcode)
+        OPC_END: begin
+          issue_kind = PASS_END;
+          terminal   = 1'b1;
+        end
+        OPC_ELEMENT: begin
+          if (ops_bad) begin
+            issue_error = ERR_EMPTY_ELEM;
+            terminal    = 1'b1;
+          end else if (range_bad) begin
+            issue_error = ERR_RANGE;
+            terminal    = 1'b1;
+          end else if (window_bad) begin
+            issue_error = ERR_WINDOW;
+            terminal    = 1'b1;
+          end else begin
+            issue_kind = PASS_ELEMENT;
+          end
+        end
+        OPC_LOOP: begin
+          if (loop_bad) begin
+            issue_error = ERR_LOOP;
+            terminal    = 1'b1;
+          end else begin
+            issue_pass = 1'b0;
+            enter_loop = 1'b1;
+          end
+        end
+        OPC_HAMMER: issue_kind = PASS_HAMMER;
+        OPC_PAUSE:  issue_kind = PASS_PAUSE;
+        default: begin
+          issue_error = ERR_OPCODE;
+          terminal    = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Sequencing
+  // ==========================================================================
+  logic slot_free;
+  logic exec_go;
+  logic unwind_go;
+  logic at_loop_end;
+  logic next_pass;
+
+  assign slot_free = !pass_valid || pass_ready;
+  assign at_loop_end = !loop_empty && loop_last == index;
+
+  // exec_go: the instruction in EXEC completes this cycle
+  assign exec_go = state == FETCH_EXEC && (slot_free || !issue_pass);
+  assign unwind_go = state == FETCH_UNWIND;
+
+  // After a pass, or while unwinding, the program either repeats the
+  // innermost body, leaves the innermost loop or moves on by one.
+  assign next_pass = (exec_go && issue_pass && !terminal && mode != MODE_DIAG) || unwind_go;
+
+  assign loop_push = exec_go && enter_loop;
+  assign loop_again = next_pass && at_loop_end && !loop_final;
+  assign loop_pop = next_pass && at_loop_end && loop_final;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= FETCH_IDLE;
+      pc         <= '0;
+      diag_count <= '0;
+    end else if (launch) begin
+      state      <= FETCH_READ;
+      pc         <= mode == MODE_DIAG ? {1'b0, diag_index} : '0;
+      diag_count <= '0;
+    end else begin
+      unique case (state)
+        FETCH_READ: state <= FETCH_EXEC;
+
+        FETCH_EXEC: begin
+          if (exec_go) begin
+            if (terminal) begin
+              state <= FETCH_HALT;
+            end else if (mode == MODE_DIAG) begin
+              diag_count <= diag_count + 1'b1;
+            end else if (enter_loop) begin
+              pc    <= pc + 1'b1;
+              state <= FETCH_READ;
+            end else if (loop_pop) begin
+              state <= FETCH_UNWIND;
+            end else if (loop_again) begin
+              pc    <= {1'b0, loop_first};
+              state <= FETCH_READ;
+            end else begin
+              pc    <= pc + 1'b1;
+              state <= FETCH_READ;
+            end
+          end
+        end
+
+        FETCH_UNWIND: begin
+          if (loop_pop) begin
+            state <= FETCH_UNWIND;
+          end else if (loop_again) begin
+            pc    <= {1'b0, loop_first};
+            state <= FETCH_READ;
+          end else begin
+            pc    <= pc + 1'b1;
+            state <= FETCH_READ;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Pass register
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n || launch) begin
+      pass_valid <= 1'b0;
+    end else if (exec_go && issue_pass) begin
+      pass_valid <= 1'b1;
+    end else if (pass_ready) begin
+      pass_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exec_go && issue_pass) begin
+      pass.kind      <= issue_kind;
+      pass.index     <= past_end ? LAST_INDEX : index;
+      pass.iteration <= mode == MODE_DIAG ? diag_count : loop_empty ? '0 : loop_iteration;
+      pass.error     <= issue_error;
+      pass.span      <= span;
+      pass.instr     <= rd_data;
+    end
+  end
+
+endmodule
