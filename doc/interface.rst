@@ -246,8 +246,9 @@ function is listed in the known issues where it is not yet built.
 4.3 Failure map address set
 ---------------------------
 
-Reads of 0x0C0 to 0x0DC, 0x0F0 to 0x0F8, 0x200 to 0x6FC, 0x1000 to 0x2FFC and
-0x4000 to 0x5FFC are served by the failure map. A log word read while the log
+Reads of 0x0C0 to 0x0DC, 0x0F0 to 0x0F8, 0x200 to 0x31C, 0x400 to 0x5FC,
+0x600 to 0x67C, 0x1000 to 0x2FFC and 0x4000 to 0x5FFC are served by the
+failure map. A log word read while the log
 RAM is being written waits for the write to finish.
 
 4.4 STATUS

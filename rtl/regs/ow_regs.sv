@@ -137,7 +137,11 @@ module ow_regs
   ) || in_words(
       paddr, REG_BITMAP_OVF, REG_FAIL_COUNT
   ) || in_words(
-      paddr, REG_DQ_COUNT_BASE, 16'h06FC
+      paddr, REG_DQ_COUNT_BASE, REG_DQ_COUNT_BASE + 16'(4 * (DQ_LANES - 1))
+  ) || in_words(
+      paddr, REG_COL_COUNT_BASE, REG_COL_COUNT_BASE + 16'(4 * (COLUMNS - 1))
+  ) || in_words(
+      paddr, REG_ROW_TABLE_BASE, REG_ROW_TABLE_BASE + 16'(8 * ROW_TABLE_SIZE - 4)
   ) || in_words(
       paddr, REG_LOG_BASE, 16'h2FFC
   ) || in_words(
