@@ -1,0 +1,257 @@
+.. ===========================================================================
+.. verification_mission.rst : top-level mission, register and reset tests
+.. ===========================================================================
+
+===============================================
+Owerri-MBIST top-level mission and reset tests
+===============================================
+
+1 Testbench
+===========
+
+These tests run ``ow_top`` in cocotb with no wrapper. Each mission port is
+driven by a cocotbext-axi ``AxiMaster``, APB by the cocotbext-apb master of
+the top-level environment, and the controller port by the Python controller
+model of the top-level BIST testbench. Expected values come from the
+Owerri-MBIST interface specification and from the checkers below, which see
+only the ports of ``ow_top``. No expected value is taken from the RTL.
+
+A single sampler reads every handshake of the three AXI ports on each rising
+clock edge and passes the cycle to the checkers in a fixed order. The checkers
+are listed in the table below.
+
+=======================  =======================================================
+Checker                  Checks
+=======================  =======================================================
+``MissionPortChecker``   Per port, the R and B answers of each ID arrive in
+                         request order, every request gets exactly one complete
+                         answer (one B, or ``len``\ +1 R beats with ``rlast``
+                         on the last), no answer arrives with nothing
+                         outstanding, and B never precedes the last W beat
+``ForwardChecker``       Each controller request of source 1 or 2 matches the
+                         oldest waiting port request of its ID with every field
+                         equal, the upper local ID bits and the raw flag are
+                         zero, W beats pass unchanged with ``wuser`` zero, and a
+                         forwarded request returns exactly the controller's
+                         data and responses. A request that never reaches the
+                         controller must be answered with SLVERR or DECERR
+``WaitMonitor``          Longest counted wait of a mission request, two ways
+                         (section 2.2), with the bound of 12 cycles
+``MissionMemory``        Reference bytes from completed mission writes, compared
+                         with returned read data and, at the end of a test,
+                         with the controller model's memory
+``ResetChecker``         Valid and ready outputs during a block reset and in the
+                         first cycles after it (section 2.3)
+``ApbWatch``             Wait states, PSLVERR and read data of each APB access
+=======================  =======================================================
+
+``ApbWatch`` is in ``dv/tests/test_top_regs.py`` with the register tests,
+and the other checkers are in ``dv/models/axi_checkers.py``. The mission
+tests are in ``dv/tests/test_top_mission.py`` and the reset tests in
+``dv/tests/test_top_reset.py``.
+
+2 Checking rules
+================
+
+2.1 Traffic
+-----------
+
+Random mission traffic comes from workers, each with one burst in flight and
+its own 4 KB pages, so a read and a write never meet on one address and the
+reference memory is exact. Workers of one port draw from a small set of IDs,
+which puts several bursts of one ID in flight together. Bursts are INCR with
+sizes of 1 to 64 bytes, unaligned starts and up to 64 beats within a 4 KB page,
+WRAP of 2, 4, 8 or 16 beats with a wrap container of at least 64 bytes, and
+FIXED of up to 16 full-width beats. Narrower WRAP and FIXED bursts are left
+out because the master model places their strobes on the wrong byte lanes.
+Cache, protection and QoS fields are random, and lock is always normal.
+
+Saturation runs queue 100 short INCR bursts on each port at once, so each
+port always has a request at its head.
+
+2.2 Wait bound
+--------------
+
+The Owerri-MBIST interface specification (section 10.3) counts only cycles
+in which the controller's ready is high and, for AW, the write-order queue has
+room. The queue cannot be seen at the ports, so it is estimated as the number
+of mission bursts accepted on ``ddr_axi_aw`` whose last W beat has not yet
+been accepted. Two waits are measured on each port and channel, and both are
+held to 12 cycles.
+
+- The port wait counts cycles in which the request is valid and not ready at
+  the mission port. For AW a cycle counts only when every earlier burst of
+  the port has all its W beats and a W beat of this burst is valid at the port
+  or has been taken.
+- The head wait counts, for the oldest request a port has taken that has not
+  yet appeared on ``ddr_axi``, the cycles until it appears there. For AW a
+  cycle counts only after the port has taken a W beat of the burst. A request
+  answered locally is taken by the responder at a cycle that cannot be seen,
+  so its head wait is not judged.
+
+2.3 Resets
+----------
+
+A cycle is in reset when ``rst_n`` is low during it. In every such cycle each
+valid and ready output of both mission ports and of the controller port, and
+``apb_pready`` and ``irq``, must be low. In the first cycle with ``rst_n``
+high, ``awready``, ``wready`` and ``arready`` of both mission ports and
+``rready`` and ``bready`` of the controller port must be high. The masters
+can present a request only one cycle later, and every AW, W and AR channel of
+both ports must then take it. An APB read of ``ID`` issued as the reset ends
+must return the block identifier.
+
+The controller model and both masters are held in reset together with the
+block. Bursts open at the reset are dropped by all parties, so the reference
+memory starts again after it.
+
+3 Tests
+=======
+
+Each test is one line of ``dv/lists/verif-mission.tests`` and runs on fixed
+seeds. The seed of a line moves every random stream of a mission or reset
+test. The random traffic test is listed again with seeds 2 and 3, and the
+same-ID and block reset tests with seed 2 (suffix ``_s2`` or ``_s3``). The
+register tests are listed in the table below.
+
+============================  ==================================================
+Test                          Stimulus and checks
+============================  ==================================================
+top_regs_reset_values         Every register with a defined reset value,
+                              reads of the write-only and undefined registers
+                              without PSLVERR, ``irq`` low
+top_regs_read_write_fields    All-ones, zero and random writes to every
+                              writable register, read back through its field
+                              mask, MODE 0 to 2 and every legal port weight.
+                              PSLVERR with no effect for writes to read-only
+                              registers, accesses outside the map, MODE 3 and
+                              weights of 0 or above 4
+top_regs_unmapped_fmap_set    PSLVERR for reads and writes of addresses in the
+                              failure map address set that hold no register
+top_regs_program_store        64 random instructions written and read back
+top_regs_map_check            START refused for each map rule (select below 6
+                              or above 39, equal selects, rank or row select
+                              below 12) with ERROR 6, not busy and IRQ
+                              MAP_ERROR, then cleared by W1C. A legal map other
+                              than the reset map runs to done
+top_regs_irq_level            ``irq`` against ``IRQ_STATUS & IRQ_ENABLE`` for
+                              several enables, W1C with zeros and with other
+                              bits, DONE after a run
+top_regs_locked_while_busy    ABORT while idle has no effect. Every locked
+                              register and program word refuses a write while a
+                              PAUSE runs, unlocked ones take it, START is
+                              refused, and ABORT ends in aborted with DONE
+top_regs_start_srst_busy      Soft reset with a BIST read held at the
+                              controller gives idle and SRST_BUSY, START is
+                              refused, the late read is not counted as stray or
+                              read, and START works once SRST_BUSY clears
+top_regs_window_registers     Shadow window registers read back, stay inactive
+                              until WINDOW_COMMIT, and WINDOW_STATUS follows
+                              the commit of two windows and of none
+============================  ==================================================
+
+The mission and reset tests are listed in the table below.
+
+============================  ==================================================
+Test                          Stimulus and checks
+============================  ==================================================
+top_mission_online_random     BIST idle in online mode, random bursts and
+                              backpressure on both ports, controller with
+                              latency, stalls, reordering and R interleaving.
+                              Every burst must be forwarded, and the run must
+                              show interleaved R beats, answers out of request
+                              order across IDs and two or more bursts of one ID
+top_mission_same_id           Six workers a port on two IDs with long read
+                              latency
+top_mission_offline_switch    Controller answers held, MODE set to offline,
+                              bursts queued on the IDs still open. START shows
+                              STATE 1 with no BIST request until the answers
+                              are released, then 2 and done, and the first BIST
+                              request follows the last mission answer. Every
+                              burst taken after the switch gets SLVERR, and at
+                              least one is answered behind an open forwarded
+                              burst of its ID
+top_mission_ctrl_errors       Random SLVERR and address-keyed DECERR from the
+                              controller on mission bursts while a BIST read
+                              loop runs in window 0. READ_ERR_COUNT equals the
+                              BIST read errors seen at the controller port
+top_mission_stray             Stray R and B on sources 0 to 3 with the BIST
+                              idle, counted in STRAY_COUNT, never seen at a
+                              mission port, and giving STATE fatal, ERROR 7 and
+                              IRQ FATAL. One stray a source during a PAUSE run
+                              gives the same and one count, left by soft reset
+top_mission_late_w            The traffic manager sends six AWs and holds their
+                              W beats for 800 cycles while the CPU port writes.
+                              At least ten CPU writes must finish meanwhile
+top_mission_wait_bound        Both ports saturated with weights (1,1), (4,4),
+                              (1,4), (4,1), (2,3) and (3,2), then at (4,4)
+                              with the controller's AR and AW ready low 40% of
+                              the time, then with a BIST read-write loop at
+                              share 32 and 255
+top_mission_window_refusals   Window 0 active, a third of the bursts of both
+                              ports on ID 5 inside it. Those get DECERR in
+                              request order among forwarded ones, VIOL_COUNT
+                              and VIOL_ADDR follow, IRQ VIOLATION is raised
+top_reset_block_mid_traffic   Block reset with mission bursts and a BIST loop
+                              in flight, the checks of section 2.3, registers
+                              at reset values, then fresh traffic
+top_reset_soft_under_traffic  Soft reset during a BIST loop beside mission
+                              traffic. STATE idle, SRST_BUSY clears, no BIST
+                              request after it, no stray count, a new run
+                              starts, and mission traffic passes every check
+============================  ==================================================
+
+Every mission test also ends with every request answered, every controller
+request answered, and the controller memory equal to the reference bytes.
+
+4 Results
+=========
+
+The results below come from the lines of ``dv/lists/verif-mission.tests``,
+which ``make test`` runs on the simulator, with seed 1. The longest counted
+waits of top_mission_wait_bound are listed in the table below, in cycles, over
+both ports and both channels.
+
+=======================  =========  =========
+Case                     Port wait  Head wait
+=======================  =========  =========
+weights (1,1)            1          3
+weights (4,4)            4          6
+weights (1,4) and (4,1)  4          5
+weights (2,3) and (3,2)  3          4
+(4,4) with stalls        6          5
+BIST at share 32         5          6
+BIST at share 255        5          6
+=======================  =========  =========
+
+5 Known issues
+==============
+
+The tests in the table below fail at present. They stay in the list.
+
+============================  ==================================================
+Test                          Failure
+============================  ==================================================
+top_regs_unmapped_fmap_set    Reads of 0x320, 0x3FC, 0x680, 0x688 and 0x6FC
+                              complete without PSLVERR. They lie in the failure
+                              map address set of the interface specification
+                              (section 4.3) but hold no register of its map
+top_mission_window_refusals   A mission read inside an active window is
+                              forwarded with OKAY, and VIOL_COUNT stays 0
+top_mission_stray             The sequencer's bound checkers report leaving the
+                              fatal state, and a step valid dropped, on the soft
+                              reset that the interface specification (section
+                              7.3) allows to leave it
+top_reset_soft_under_traffic  Handshake checkers of the sequencer, map and
+                              issue units report a valid dropped while not
+                              ready in the cycle a soft reset takes effect
+============================  ==================================================
+
+6 Not covered
+=============
+
+The following are not checked by these tests.
+
+- The write-order queue fill, which is estimated from the controller port.
+- Wait states of failure map reads under a log write.
+- Exclusive accesses (``awlock`` and ``arlock`` set).

@@ -1,0 +1,164 @@
+# =============================================================================
+# test_top_reset.py : ow_top block reset and BIST soft reset under traffic
+# =============================================================================
+
+import logging
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+
+from axi_checkers import MissionBench, MissionMemory, ResetChecker, open_window_run
+from top_env import TopEnv
+
+log = logging.getLogger("cocotb.mission")
+log.setLevel(logging.INFO)
+
+CTRL = 0x004
+STATUS = 0x00C
+STRAY_COUNT = 0x0E0
+
+START = 1 << 0
+ABORT = 1 << 1
+SOFT_RESET = 1 << 2
+
+STATE_IDLE = 0
+STATE_RUNNING = 2
+STATE_ABORTED = 5
+
+# Registers with their reset values, read after a block reset
+RESET_VALUES = [
+    (0x000, 0x4F574D42), (0x008, 1), (0x00C, 0), (0x010, 0), (0x014, 0), (0x034, 0x1FFFF),
+    (0x038, 0x3337F), (0x040, 0), (0x044, 0), (0x048, 0), (0x0A0, 0x101), (0x0A4, 0),
+    (0x0C0, 0), (0x0CC, 0), (0x0E0, 0), (0x0E4, 0), (0x0F4, 0), (0x100, 0), (0x108, 0), (0x144, 0),
+]
+
+
+def loop(last, count):
+    return (2 << 60) | (count << 16) | last
+
+
+def element_read_write(range_sel=0):
+    return (1 << 60) | (2 << 8) | (1 << 13) | range_sel
+
+
+END = 0
+
+
+async def bring_up(dut, seed):
+    # The list's seed moves every random stream of a test together
+    seed = seed * 1009 + cocotb.RANDOM_SEED
+    env = TopEnv(dut, seed=seed, idle_mission=False)
+    bench = MissionBench(dut, seed=seed)
+    await env.reset()
+    env.ctrl.randomize(0.2)
+    env.ctrl.interleave = True
+    return env, bench
+
+
+async def wait_state(env, states, limit=4000):
+    for _ in range(limit):
+        value = await env.read(STATUS)
+        if value & 0xF in states:
+            return value
+    raise AssertionError(f"STATUS.STATE never reached {states}, last 0x{value:08x}")
+
+
+async def start_bist(env):
+    await open_window_run(env, [loop(1, 400), element_read_write(0), END], share=96)
+    await env.write(CTRL, START)
+    await wait_state(env, {STATE_RUNNING})
+
+
+# -----------------------------------------------------------------------------
+# Block reset
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def block_reset_mid_traffic(dut):
+    env, bench = await bring_up(dut, seed=31)
+    reset = bench.sampler.attach(ResetChecker(bench.sampler, dut, ("tm_axi", "cpu_axi")))
+    await start_bist(env)
+    bench.launch(bursts=200, workers=3, gap=4)
+    await ClockCycles(dut.clk, 600)
+    open_mission = sum(checker.outstanding() for checker in bench.ports.values())
+    open_bist = env.ctrl.outstanding_reads() + env.ctrl.outstanding_writes()
+    assert open_mission and open_bist, f"nothing in flight at the reset: mission {open_mission}, controller {open_bist}"
+
+    # Controller, both masters and the block go into reset together
+    bench.cancel()
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 12)
+    env.ctrl.streaming(True)
+    dut.rst_n.value = 1
+    await Timer(1, "ns")
+
+    # Requests on every port for the first cycle after the reset
+    bench.memory = MissionMemory()
+    events = []
+    for prefix, master in bench.masters.items():
+        base = bench.PORT_BASE[prefix] + (0x60 << 24)
+        events.append(master.init_write(base, bytes(range(64)), awid=1, size=6))
+        events.append(master.init_read(base + 0x1000, 64, arid=2, size=6))
+    block_id = await env.read(0x000)
+    await bench.wait_events(events)
+    reset.check_first_cycle()
+    assert block_id == 0x4F574D42, f"ID read right after the reset returned 0x{block_id:08x}"
+    log.info(f"block reset: {reset.reset_cycles} reset cycles, first cycle {reset.first}")
+
+    # Registers and counters are back at their reset values
+    for offset, expected in RESET_VALUES:
+        value = await env.read(offset)
+        if value != expected:
+            bench.sampler.error(f"register 0x{offset:03x} is 0x{value:08x} after the reset, expected 0x{expected:08x}")
+
+    # Traffic runs as before
+    env.ctrl.streaming(False)
+    env.ctrl.randomize(0.2)
+    bench.launch(bursts=20, workers=3)
+    await bench.join()
+    bench.check_complete()
+    bench.check_controller_memory(env.memory)
+    bench.assert_clean("block reset")
+    assert not reset.failures, f"outputs high during reset: {reset.failures[:4]}"
+
+
+# -----------------------------------------------------------------------------
+# BIST soft reset
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def soft_reset_under_traffic(dut):
+    env, bench = await bring_up(dut, seed=32)
+    await start_bist(env)
+    bench.launch(bursts=60, workers=3, gap=4)
+    await ClockCycles(dut.clk, 500)
+    assert bench.forward.bist_reads + bench.forward.bist_writes > 0, "no BIST request before the soft reset"
+
+    # The read's data is taken in the cycle after the write, before the reset reaches STATUS
+    await env.write(CTRL, SOFT_RESET)
+    await ClockCycles(dut.clk, 1)
+    status = await env.read(STATUS)
+    assert status & 0xF == STATE_IDLE, f"STATUS 0x{status:08x} right after the soft reset, expected idle"
+    await ClockCycles(dut.clk, 8)
+    bist_after = bench.forward.bist_reads + bench.forward.bist_writes
+    for _ in range(2000):
+        status = await env.read(STATUS)
+        if not status & 0x20:
+            break
+    assert not status & 0x20, f"SRST_BUSY still set: STATUS 0x{status:08x}"
+    await ClockCycles(dut.clk, 200)
+    assert bench.forward.bist_reads + bench.forward.bist_writes == bist_after, "BIST requests after the soft reset"
+    stray = await env.read(STRAY_COUNT)
+    assert stray == 0, f"late BIST responses counted as stray: STRAY_COUNT {stray}"
+
+    # The BIST starts again beside the traffic
+    await env.write(CTRL, START)
+    await wait_state(env, {STATE_RUNNING})
+    await ClockCycles(dut.clk, 300)
+    await env.write(CTRL, ABORT)
+    await wait_state(env, {STATE_ABORTED}, limit=20000)
+
+    await bench.join()
+    bench.check_complete()
+    bench.check_controller_memory(env.memory)
+    log.info(f"soft reset: bursts {dict(bench.counts)}, longest waits {bench.wait.report()}")
+    bench.assert_clean("soft reset")
