@@ -19,6 +19,15 @@ module ow_addr_chk
     input logic  ret_out_ready
 );
 
+  // Reset taken at the last edge. A one-cycle synchronous reset has already
+  // risen again when the edge's assertions are evaluated, so this keeps them
+  // off in that cycle too.
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   // ==========================================================================
   // Step channels
   // ==========================================================================
@@ -58,15 +67,15 @@ module ow_addr_chk
   end
 
   a_ret_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ret_in_ready)
   else $error("read return refused by the decoder");
 
   a_ret_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_out_valid == ret_in_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ret_out_valid == ret_in_seen)
   else $error("decoded return not exactly one cycle after its input");
 
   a_ret_out_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_out_valid |-> ret_out_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ret_out_valid |-> ret_out_ready)
   else $error("decoded read return stalled");
 
 endmodule

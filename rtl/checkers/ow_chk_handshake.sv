@@ -13,15 +13,26 @@ module ow_chk_handshake #(
     input logic [WIDTH-1:0] data
 );
 
+  // Reset taken at the last edge. A one-cycle synchronous reset has already
+  // risen again when the edge's assertions are evaluated, so this keeps them
+  // off in that cycle too.
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   // ==========================================================================
   // Persistency
   // ==========================================================================
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) valid && !ready |=> valid)
   else $error("valid dropped while not ready");
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(data))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) valid && !ready |=> $stable(
+      data
+  ))
   else $error("data changed while not ready");
 
   // ==========================================================================
@@ -43,7 +54,7 @@ module ow_chk_handshake #(
     end
 
     a_stall_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
         valid && !ready |-> stall_cycles < STALL_W'(STALL_BOUND))
     else $error("valid stalled beyond %0d cycles", STALL_BOUND);
   end

@@ -14,6 +14,15 @@ module ow_chk_queue #(
     input logic             out_valid
 );
 
+  // Reset taken at the last edge. A one-cycle synchronous reset has already
+  // risen again when the edge's assertions are evaluated, so this keeps them
+  // off in that cycle too.
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   // The counters wrap, so the invariant is checked on their difference
   if ((1 << PTR_W) <= DEPTH) begin : g_width_error
     $error("PTR_W too narrow for DEPTH");
@@ -27,7 +36,7 @@ module ow_chk_queue #(
   // rd <= wr <= rd + DEPTH
   // ==========================================================================
   a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= PTR_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) occupancy <= PTR_W'(DEPTH))
   else $error("queue occupancy %0d outside 0..%0d", occupancy, DEPTH);
 
   // ==========================================================================
@@ -51,7 +60,7 @@ module ow_chk_queue #(
     end
 
     a_drain_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
         hidden |-> hidden_cycles < WAIT_W'(DRAIN_BOUND))
     else $error("non-empty queue hid out_valid beyond %0d cycles", DRAIN_BOUND);
   end

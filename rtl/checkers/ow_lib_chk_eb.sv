@@ -15,6 +15,15 @@ module ow_lib_chk_eb #(
     input logic [WIDTH-1:0] out_data
 );
 
+  // Reset taken at the last edge. A one-cycle synchronous reset has already
+  // risen again when the edge's assertions are evaluated, so this keeps them
+  // off in that cycle too.
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   localparam int unsigned SLOTS = 2;
   localparam int unsigned COUNT_W = 3;
 
@@ -72,12 +81,12 @@ module ow_lib_chk_eb #(
   );
 
   a_valid_when_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_count != rd_count) |-> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) (wr_count != rd_count) |-> out_valid)
   else $error("elastic buffer holds a token without out_valid");
 
   // A free slot is always offered once the output drains
   a_ready_when_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_count == rd_count) |-> in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) (wr_count == rd_count) |-> in_ready)
   else $error("empty elastic buffer not ready");
 
 endmodule

@@ -24,6 +24,15 @@ module ow_regs_chk
     input logic    [APB_ADDR_W-1:0] fmap_rd_addr
 );
 
+  // Reset taken at the last edge. A one-cycle synchronous reset has already
+  // risen again when the edge's assertions are evaluated, so this keeps them
+  // off in that cycle too.
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   // Longest failure map read wait allowed to the failure map
   localparam int unsigned FMAP_WAIT_MAX = 8;
 
@@ -67,24 +76,24 @@ module ow_regs_chk
   // Command pulses
   // ==========================================================================
   a_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> !start)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) start |=> !start)
   else $error("start longer than one cycle");
 
   a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !abort)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) abort |=> !abort)
   else $error("abort longer than one cycle");
 
   a_classify_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) classify |=> !classify)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) classify |=> !classify)
   else $error("classify longer than one cycle");
 
   a_commit_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) window_commit |=> !window_commit)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) window_commit |=> !window_commit)
   else $error("window_commit longer than one cycle");
 
   // Active windows move only with the commit pulse
   a_windows_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !window_commit |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) !window_commit |=> $stable(
       windows
   ) || window_commit)
   else $error("active windows changed without a commit");
@@ -104,7 +113,7 @@ module ow_regs_chk
   );
 
   a_read_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fmap_rd_req && fmap_rd_ack |=> !fmap_rd_req)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) fmap_rd_req && fmap_rd_ack |=> !fmap_rd_req)
   else $error("failure map read requested again after rd_ack");
 
 endmodule

@@ -28,6 +28,15 @@ module ow_seq_chk
     input step_t      step
 );
 
+  // Reset taken at the last edge. A one-cycle synchronous reset has already
+  // risen again when the edge's assertions are evaluated, so this keeps them
+  // off in that cycle too.
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   // ==========================================================================
   // Step channel
   // ==========================================================================
@@ -67,7 +76,7 @@ module ow_seq_chk
   );
 
   a_quiet_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |=> !quiet)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) step_valid |=> !quiet)
   else $error("drained right after a step was presented");
 
   // A step that was not on the channel a cycle before is new
@@ -85,20 +94,22 @@ module ow_seq_chk
   assign step_new = step_valid && !step_waited;
 
   a_step_only_active :
-  assert property (@(posedge clk) disable iff (!rst_n) step_new |-> $past(state) == RUN_ACTIVE)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) step_new |-> $past(
+      state
+  ) == RUN_ACTIVE)
   else $error("step presented outside an active run");
 
   a_step_ops :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       step_valid |-> step.op_count != '0 && step.op_count <= 3'(MAX_OPS))
   else $error("step op count out of range");
 
   a_step_addr_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> step.addr == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) step_valid |-> step.addr == '0)
   else $error("sequencer set a step address");
 
   a_hammer_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       step_valid && step.background == BG_NONE |->
       step.fence && step.op_count == 3'd1 && !step.ops[0].write && step.phys.col == '0)
   else $error("malformed hammer step");
@@ -107,54 +118,54 @@ module ow_seq_chk
   // Run control
   // ==========================================================================
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       busy == (state inside {RUN_WAIT_DRAIN, RUN_ACTIVE, RUN_ABORTING, RUN_STOPPING}))
   else $error("busy does not match the state");
 
   a_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       run_active == (state inside {RUN_ACTIVE, RUN_ABORTING, RUN_STOPPING}))
   else $error("run_active does not match the state");
 
   a_halt :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       halt == (state inside {RUN_ABORTING, RUN_FATAL}))
   else $error("halt does not match the state");
 
   a_run_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) run_start |=> !run_start)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) run_start |=> !run_start)
   else $error("run_start longer than one cycle");
 
   a_run_start_state :
-  assert property (@(posedge clk) disable iff (!rst_n) run_start |-> state == RUN_WAIT_DRAIN)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) run_start |-> state == RUN_WAIT_DRAIN)
   else $error("run_start outside the start of a run");
 
   a_ev_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       ev_done |-> state inside {RUN_DONE, RUN_ABORTED} && $changed(
       state
   ))
   else $error("done event without entering done or aborted");
 
   a_ev_prog_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       ev_prog_error |-> state == RUN_PROG_ERROR && $changed(
       state
   ))
   else $error("program error event without entering program error");
 
   a_ev_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_fatal |-> state == RUN_FATAL && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ev_fatal |-> state == RUN_FATAL && $changed(
       state
   ))
   else $error("fatal event without entering fatal");
 
   a_fatal_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) state == RUN_FATAL |=> state == RUN_FATAL)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) state == RUN_FATAL |=> state == RUN_FATAL)
   else $error("left the fatal state without a reset");
 
   a_abort_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       abort && !start && !fatal && state inside {RUN_IDLE, RUN_DONE, RUN_ABORTED, RUN_PROG_ERROR} |=>
       $stable(
       state
