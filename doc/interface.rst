@@ -64,14 +64,14 @@ awqos``, the W signals ``wvalid wready wdata wstrb wlast``, the B signals
 The controller port ``ddr_axi_<signal>`` is an AXI4 master with the same
 signals as a mission port, 9-bit IDs, and the user signals in the table below.
 
-================  =====  =====  ==============================================
-Port              Dir    Width  Description
-================  =====  =====  ==============================================
-``ddr_axi_awuser`` out   1      Raw flag, set on BIST writes
-``ddr_axi_wuser``  out   64     Check-byte lanes of a BIST write
-``ddr_axi_aruser`` out   1      Raw flag, set on BIST reads
-``ddr_axi_ruser``  in    64     Check-byte lanes of a read in raw mode
-================  =====  =====  ==============================================
+==================  =====  =====  ==========================================
+Port                Dir    Width  Description
+==================  =====  =====  ==========================================
+``ddr_axi_awuser``  out    1      Raw flag, set on BIST writes
+``ddr_axi_wuser``   out    64     Check-byte lanes of a BIST write
+``ddr_axi_aruser``  out    1      Raw flag, set on BIST reads
+``ddr_axi_ruser``   in     64     Check-byte lanes of a read in raw mode
+==================  =====  =====  ==========================================
 
 A downstream ID is a 2-bit source followed by a 7-bit local ID. Source 0 is
 the BIST, 1 the traffic manager and 2 the CPU. A mission ID is placed in the
@@ -147,97 +147,70 @@ Reserved bits read as zero and are ignored on write.
 The registers are listed in the table below. *Locked* registers cannot be
 written while the BIST is busy.
 
-======  ===================  ======  ===========  ================================
-Offset  Name                 Access  Reset        Fields
-======  ===================  ======  ===========  ================================
-0x000   ID                   RO      0x4F574D42   Block identifier
-0x004   CTRL                 WO      0            [0] START, [1] ABORT,
-                                                  [2] SOFT_RESET, [3] CLASSIFY
-0x008   MODE                 RW, L   1            [1:0] 0 offline, 1 online,
-                                                  2 diagnostic
-0x00C   STATUS               RO      0            see 4.4
-0x010   IRQ_STATUS           W1C     0            see 4.5
-0x014   IRQ_ENABLE           RW      0            same bits as IRQ_STATUS
-0x018   DIAG                 RW, L   0            [5:0] instruction looped in
-                                                  diagnostic mode
-0x020   SEED_LO              RW, L   0            seed [31:0]
-0x024   SEED_HI              RW, L   0            seed [63:32]
-0x028   BG_WORD0             RW, L   0            background DQ word [31:0]
-0x02C   BG_WORD1             RW, L   0            background DQ word [63:32]
-0x030   BG_WORD2             RW, L   0            [7:0] background DQ word
-                                                  [71:64]
-0x034   GEOM_ROW             RW, L   0x1FFFF      [16:0] last row
-0x038   GEOM_BANK            RW, L   0x3337F      [6:0] last column,
-                                                  [9:8] last bank,
-                                                  [13:12] last bank group,
-                                                  [17:16] last rank
-0x040   RANGE\ *r*\ _ROW_FIRST RW, L 0            [16:0], *r* = 0..3 at
-                                                  0x040 + 16 *r*
-0x044   RANGE\ *r*\ _ROW_LAST  RW, L 0            [16:0]
-0x048   RANGE\ *r*\ _COL       RW, L 0            [6:0] first, [22:16] last
-0x04C   RANGE\ *r*\ _BANK      RW, L 0            [1:0] first rank,
-                                                  [5:4] first bank group,
-                                                  [9:8] first bank,
-                                                  [17:16] last rank,
-                                                  [21:20] last bank group,
-                                                  [25:24] last bank
-0x080   MAP\ *n*             RW, L   see 5.2      *n* = 0..7 at 0x080 + 4 *n*,
-                                                  byte *k* [5:0] selects the
-                                                  AXI bit of physical bit 4 *n*
-                                                  + *k*
-0x0A0   PORT_WEIGHT          RW      0x101        [2:0] traffic manager,
-                                                  [10:8] CPU, each 1 to 4
-0x0A4   SHARE                RW      0            [7:0] BIST share in 1/256
-0x0A8   STORM                RW, L   0            [7:0] lane, [15:8] row,
-                                                  [23:16] column threshold,
-                                                  0 disables
-0x0AC   BITMAP_BASE          RW, L   0            [16:0] first row,
-                                                  [25:24] rank
-0x0C0   LOG_COUNT            RO      0            [8:0] records in the log
-0x0C4   LOG_DROPPED          RO      0            records dropped while full
-0x0C8   SUPPRESSED           RO      0            failing reads not logged
-0x0CC   READ_ERR_COUNT       RO      0            BIST reads with an error
-                                                  response
-0x0D0   WRITE_ERR_COUNT      RO      0            BIST writes with an error
-                                                  response
-0x0D4   WERR_ADDR_LO         RO      0            first failing write, address
-                                                  [31:0]
-0x0D8   WERR_ADDR_HI         RO      0            [7:0] address [39:32]
-0x0DC   WERR_INFO            RO      0            [6:0] BIST ID, [9:8] BRESP,
-                                                  [31] valid
-0x0E0   STRAY_COUNT          RO      0            responses dropped as stray
-0x0E4   VIOL_COUNT           RO      0            mission requests refused in a
-                                                  window
-0x0E8   VIOL_ADDR_LO         RO      0            first refused address [31:0]
-0x0EC   VIOL_ADDR_HI         RO      0            [7:0] address [39:32]
-0x0F0   BITMAP_OVF           RO      0            fails outside the bitmap
-                                                  window
-0x0F4   READ_COUNT           RO      0            BIST reads returned
-0x0F8   FAIL_COUNT           RO      0            BIST reads with a data fail
-0x100   WINDOW\ *w*\ _CTRL   RW      0            *w* = 0..3 at 0x100 + 16 *w*,
-                                                  [0] valid, [5:4] rank
-0x104   WINDOW\ *w*\ _FIRST  RW      0            [16:0] first row
-0x108   WINDOW\ *w*\ _LAST   RW      0            [16:0] last row
-0x140   WINDOW_COMMIT        WO      0            any write commits the shadow
-                                                  windows
-0x144   WINDOW_STATUS        RO      0            [3:0] active valid bits,
-                                                  [7:4] windows held closed,
-                                                  [8] drain busy
-0x200   DQ_COUNT\ *d*        RO      0            *d* = 0..71 at 0x200 + 4 *d*,
-                                                  [15:0]
-0x400   COL_COUNT\ *c*       RO      0            *c* = 0..127 at 0x400 + 4 *c*,
-                                                  [15:0]
-0x600   ROW_KEY\ *e*         RO      0            *e* = 0..15 at 0x600 + 8 *e*,
-                                                  [22:0] row key, [31] valid
-0x604   ROW_FAILS\ *e*       RO      0            [15:0] failing reads
-0x800   PROG\ *i*\ _LO       RW, L   undefined    *i* = 0..63 at 0x800 + 8 *i*,
-                                                  instruction [31:0]
-0x804   PROG\ *i*\ _HI       RW, L   undefined    instruction [63:32]
-0x1000  LOG\ *n*\ _W\ *k*    RO      undefined    *n* = 0..255, *k* = 0..7 at
-                                                  0x1000 + 32 *n* + 4 *k*,
-                                                  record bits [32k+31:32k]
-0x4000  BITMAP\ *j*          RO      undefined    *j* = 0..2047, bitmap words
-======  ===================  ======  ===========  ================================
+======  ======================  ======  ==========  ==================================================
+Offset  Name                    Access  Reset       Fields
+======  ======================  ======  ==========  ==================================================
+0x000   ID                      RO      0x4F574D42  Block identifier
+0x004   CTRL                    WO      0           [0] START, [1] ABORT, [2] SOFT_RESET, [3] CLASSIFY
+0x008   MODE                    RW, L   1           [1:0] 0 offline, 1 online, 2 diagnostic
+0x00C   STATUS                  RO      0           see 4.4
+0x010   IRQ_STATUS              W1C     0           see 4.5
+0x014   IRQ_ENABLE              RW      0           same bits as IRQ_STATUS
+0x018   DIAG                    RW, L   0           [5:0] instruction looped in diagnostic mode
+0x020   SEED_LO                 RW, L   0           seed [31:0]
+0x024   SEED_HI                 RW, L   0           seed [63:32]
+0x028   BG_WORD0                RW, L   0           background DQ word [31:0]
+0x02C   BG_WORD1                RW, L   0           background DQ word [63:32]
+0x030   BG_WORD2                RW, L   0           [7:0] background DQ word [71:64]
+0x034   GEOM_ROW                RW, L   0x1FFFF     [16:0] last row
+0x038   GEOM_BANK               RW, L   0x3337F     [6:0] last column, [9:8] last bank, [13:12] last
+                                                    bank group, [17:16] last rank
+0x040   RANGE\ *r*\ _ROW_FIRST  RW, L   0           [16:0], *r* = 0..3 at 0x040 + 16 *r*
+0x044   RANGE\ *r*\ _ROW_LAST   RW, L   0           [16:0]
+0x048   RANGE\ *r*\ _COL        RW, L   0           [6:0] first, [22:16] last
+0x04C   RANGE\ *r*\ _BANK       RW, L   0           [1:0] first rank, [5:4] first bank group, [9:8]
+                                                    first bank, [17:16] last rank, [21:20] last bank
+                                                    group, [25:24] last bank
+0x080   MAP\ *n*                RW, L   see 5.2     *n* = 0..7 at 0x080 + 4 *n*, byte *k* [5:0]
+                                                    selects the AXI bit of physical bit 4 *n* + *k*
+0x0A0   PORT_WEIGHT             RW      0x101       [2:0] traffic manager, [10:8] CPU, each 1 to 4
+0x0A4   SHARE                   RW      0           [7:0] BIST share in 1/256
+0x0A8   STORM                   RW, L   0           [7:0] lane, [15:8] row, [23:16] column threshold,
+                                                    0 disables
+0x0AC   BITMAP_BASE             RW, L   0           [16:0] first row, [25:24] rank
+0x0C0   LOG_COUNT               RO      0           [8:0] records in the log
+0x0C4   LOG_DROPPED             RO      0           records dropped while full
+0x0C8   SUPPRESSED              RO      0           failing reads not logged
+0x0CC   READ_ERR_COUNT          RO      0           BIST reads with an error response
+0x0D0   WRITE_ERR_COUNT         RO      0           BIST writes with an error response
+0x0D4   WERR_ADDR_LO            RO      0           first failing write, address [31:0]
+0x0D8   WERR_ADDR_HI            RO      0           [7:0] address [39:32]
+0x0DC   WERR_INFO               RO      0           [6:0] BIST ID, [9:8] BRESP, [31] valid
+0x0E0   STRAY_COUNT             RO      0           responses dropped as stray
+0x0E4   VIOL_COUNT              RO      0           mission requests refused in a window
+0x0E8   VIOL_ADDR_LO            RO      0           first refused address [31:0]
+0x0EC   VIOL_ADDR_HI            RO      0           [7:0] address [39:32]
+0x0F0   BITMAP_OVF              RO      0           fails outside the bitmap window
+0x0F4   READ_COUNT              RO      0           BIST reads returned
+0x0F8   FAIL_COUNT              RO      0           BIST reads with a data fail
+0x100   WINDOW\ *w*\ _CTRL      RW      0           *w* = 0..3 at 0x100 + 16 *w*, [0] valid, [5:4]
+                                                    rank
+0x104   WINDOW\ *w*\ _FIRST     RW      0           [16:0] first row
+0x108   WINDOW\ *w*\ _LAST      RW      0           [16:0] last row
+0x140   WINDOW_COMMIT           WO      0           any write commits the shadow windows
+0x144   WINDOW_STATUS           RO      0           [3:0] active valid bits, [7:4] windows held
+                                                    closed, [8] drain busy
+0x200   DQ_COUNT\ *d*           RO      0           *d* = 0..71 at 0x200 + 4 *d*, [15:0]
+0x400   COL_COUNT\ *c*          RO      0           *c* = 0..127 at 0x400 + 4 *c*, [15:0]
+0x600   ROW_KEY\ *e*            RO      0           *e* = 0..15 at 0x600 + 8 *e*, [22:0] row key, [31]
+                                                    valid
+0x604   ROW_FAILS\ *e*          RO      0           [15:0] failing reads
+0x800   PROG\ *i*\ _LO          RW, L   undefined   *i* = 0..63 at 0x800 + 8 *i*, instruction [31:0]
+0x804   PROG\ *i*\ _HI          RW, L   undefined   instruction [63:32]
+0x1000  LOG\ *n*\ _W\ *k*       RO      undefined   *n* = 0..255, *k* = 0..7 at 0x1000 + 32 *n* + 4
+                                                    *k*, record bits [32k+31:32k]
+0x4000  BITMAP\ *j*             RO      undefined   *j* = 0..2047, bitmap words
+======  ======================  ======  ==========  ==================================================
 
 Every counter register is 32 bits and saturates unless its width is given.
 The window, bitmap and classification registers exist in the map. Their
@@ -531,14 +504,14 @@ For each returned BIST read with an OKAY response, the fail bit
 ``F[b][d]`` is the exclusive or of the expected and the returned bit. The
 read's masks are defined in the table below.
 
-=============  ==============================================================
-Mask           Definition
-=============  ==============================================================
-DQ mask        bit *d* set when ``F[b][d]`` is set for some *b*
-beat mask      bit *b* set when ``F[b][d]`` is set for some *d*
-lane qualifier bit *d* set when ``F[b][d]`` is set for some *b* in which at
-               most two lanes fail
-=============  ==============================================================
+==============  =============================================================
+Mask            Definition
+==============  =============================================================
+DQ mask         bit *d* set when ``F[b][d]`` is set for some *b*
+beat mask       bit *b* set when ``F[b][d]`` is set for some *d*
+lane qualifier  bit *d* set when ``F[b][d]`` is set for some *b* in which at
+                most two lanes fail
+==============  =============================================================
 
 A read with a non-OKAY response is not compared and has zero masks. Hammer
 reads are counted but not compared.

@@ -21,7 +21,7 @@ sys.path.insert(0, str(ROOT / "tools"))
 import sim_hook  # noqa: E402
 
 LISTS = ROOT / "dv" / "lists"
-KNOWN_ISSUES = LISTS / "known_issues.txt"
+KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 OUTPUT = ROOT / "build" / "tests"
 BUILD_TIMEOUT = 1800
 
@@ -113,10 +113,21 @@ def device_under_test(test):
 
 
 def read_known_issues():
+    """Rows of kind 'test' in the known-issues table: kind, item, reason."""
     known = {}
     errors = []
     if not KNOWN_ISSUES.exists():
+        errors.append(f"{KNOWN_ISSUES.relative_to(ROOT)} is missing")
         return known, errors
+    for number, line in enumerate(KNOWN_ISSUES.read_text().splitlines(), 1):
+        fields = re.split(r"\s{2,}", line.strip(), maxsplit=2)
+        if fields[0] != "test":
+            continue
+        if len(fields) < 3:
+            errors.append(f"{KNOWN_ISSUES.relative_to(ROOT)}:{number}: no reason for {fields[-1]}")
+            continue
+        known[fields[1]] = fields[2]
+    return known, errors
     for number, line in enumerate(KNOWN_ISSUES.read_text().splitlines(), 1):
         text = strip_comment(line)
         if not text:

@@ -1,0 +1,34 @@
+.. ===========================================================================
+.. known_issues.rst : failing tests, missed targets, features not built
+.. ===========================================================================
+
+============
+Known issues
+============
+
+1 List
+======
+
+Every failing test, missed target, feature not yet built and known weakness
+of the block is listed in the table below with its reason. The test runner
+reads the rows of kind ``test``. Such a test still runs in ``make test`` and
+is reported as a known issue, so it does not fail the run, and a listed test
+that starts to pass is reported as well.
+
+========  ==================================  ==================================================
+Kind      Item                                Reason
+========  ==================================  ==================================================
+test      top_mission_window_refusals         The window firewall is not built, so a mission request inside an active window is forwarded and answered by the controller instead of being refused with DECERR.
+feature   Window firewall and drain           ow_share does not refuse mission requests inside active windows, does not drain forwarded transactions after a commit and does not check BIST requests against the closed windows. VIOL_COUNT, VIOL_ADDR and WINDOW_STATUS bits 7 to 4 and 8 stay zero.
+feature   Online and diagnostic BIST runs     The sequencer accepts an element inside an active window in online and diagnostic mode, but without the firewall and the token bucket such a run neither keeps mission traffic out of its rows nor keeps to its share. Only offline runs are supported.
+feature   Token bucket                        The BIST share of section 4.2 of the architecture is not built. SHARE is held but unused, and the sharing target is not measured.
+feature   Mission burst fragments             Splitting mission bursts into fragments of at most four beats is not built.
+feature   Row bitmap                          The 64 Kbit row bitmap, BITMAP_BASE and BITMAP_OVF are not built. Bitmap words and BITMAP_OVF read zero and STATUS.BITMAP_OVERFLOW stays low.
+feature   Classifier                          CTRL.CLASSIFY has no effect and the CLASS field of every record stays 0. The diagnosis target is not measured.
+feature   Window-change error                 Error code 9 is not produced, because no window change is detected.
+target    Diagnosis                           At least 95% of 200 random fault sets classified correctly: not measured, the classifier is not built.
+target    Online sharing                      BIST beats within 1/8 ± 1% of accepted beats in every 4,096-cycle window: not measured, the token bucket is not built.
+check     Layout and equivalence              ``make pnr`` (placement, routing, equivalence and the gate-level test) has not been run.
+weakness  Sequencer drain test                The sequencer takes the engine as drained after 8 cycles in a row with the issue unit idle and no step presented, which relies on the issue unit clearing its idle flag within 6 cycles of taking a step.
+weakness  RAM collisions                      The RAM wrappers return the old data on a read and write of one address in one cycle. This is the behaviour of the project's own macro models, and the Liberty files state no collision rule.
+========  ==================================  ==================================================
