@@ -128,8 +128,9 @@ described in section 7.4.
 
 Registers are 32 bits wide at word-aligned byte offsets. Every access
 completes without wait states, except reads in the failure map's address set
-(section 4.3), which hold ``apb_pready`` low until the data is available,
-at most 8 cycles. ``apb_pslverr`` is asserted, and a write has no effect, in
+(section 4.3), which hold ``apb_pready`` low until the data is available. Such
+a read takes at most 8 cycles, except a log word read while records are being
+written, which waits for the writes to pause and takes at most 264 cycles. ``apb_pslverr`` is asserted, and a write has no effect, in
 the cases below.
 
 - The address is not in the register map.

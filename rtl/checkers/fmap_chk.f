@@ -1,0 +1,2 @@
+rtl/checkers/ow_fmap_chk.sv
+rtl/checkers/ow_fmap_chk_log.sv

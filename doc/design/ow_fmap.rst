@@ -1,0 +1,211 @@
+.. ===========================================================================
+.. ow_fmap.rst : failure map design notes
+.. ===========================================================================
+
+=======================
+ow_fmap failure map
+=======================
+
+1 Design
+========
+
+ow_fmap counts every returned BIST read, keeps the DQ and column fail
+counters, the lane, row and column storm state and the 256-record failure
+log, and captures write error responses. It takes one compare result a cycle
+with ``result.ready`` tied high and processes the reads in the order in which
+they arrive, which is read-return order. The register block forwards every
+APB read of the failure map's address set over ``ow_fmap_ctl_if``. The row
+bitmap and the classifier are not built. Their registers read as zero and
+their status bits and events stay low.
+
+The unit is split into the modules listed in the table below.
+
+================  ===========================================================
+Module            Contents
+================  ===========================================================
+ow_fmap           input register, read counters, record stage, busy
+ow_fmap_lanes     DQ_COUNT, lane storm counts and masked lanes
+ow_fmap_cols      COL_COUNT and column storms
+ow_fmap_rowtab    16-entry row table and row storms
+ow_fmap_log       logging decision, log counters, log RAM and its port
+ow_fmap_werr      WRITE_ERR_COUNT and the first write error
+ow_fmap_regs      register reads
+================  ===========================================================
+
+The ports are listed in the table below.
+
+==========  =====  ===================  ======================================
+Port        Dir    Type                 Description
+==========  =====  ===================  ======================================
+clk         in     1                    320 MHz clock
+rst_n       in     1                    block reset, synchronous
+bist_rst_n  in     1                    BIST reset, low with ``rst_n`` or
+                                        after a soft reset
+cfg         modp.  ow_cfg_if.unit       lane, row and column thresholds
+run         modp.  ow_run_if.fmap       ``run_start``, ``fmap_busy``
+result      modp.  ow_cmp_if.sink       compare results, ready tied high
+werr        modp.  ow_werr_if.sink      write error responses
+ctl         modp.  ow_fmap_ctl_if.fmap  register reads, LOG_FULL, events
+==========  =====  ===================  ======================================
+
+2 Read processing
+=================
+
+2.1 Pipeline
+------------
+
+A read passes the stages listed in the table below, one read a stage.
+
+=======  =====================================================================
+Stage    Contents
+=======  =====================================================================
+1        input register of the compare result
+2        READ_COUNT, FAIL_COUNT, READ_ERR_COUNT, DQ_COUNT, COL_COUNT, lane
+         storm counts and masks, row table, storm flags of the read
+3        logging decision, LOG_COUNT, LOG_DROPPED, SUPPRESSED, LOG_FULL
+4        record write into the log RAM
+=======  =====================================================================
+
+Every piece of state is read and written in one stage. The lane counters,
+the 128 column counters and the row table are flops, and the stage that
+reads them for a read also writes them at the end of the same cycle. The next
+read therefore sees the update, whether it hits the same lane, column or row
+entry or not, and no bypass between stages is needed. LOG_COUNT is handled in
+the same way in stage 3. The result equals one-at-a-time processing in
+return order.
+
+``fmap_busy`` is set while a read is in stages 1 to 4. It is a register
+output, because a result on ``ow_cmp_if`` is still covered by ``cmp_busy``.
+
+In stage 2 the row table path is a 23-bit compare against 16 keys, a
+one-hot select of the hit entry's count and a compare with the row
+threshold. The column path is a 128-to-1 select of a 16-bit count and a
+compare.
+
+2.2 Counters and storms
+-----------------------
+
+READ_COUNT increments for every read, READ_ERR_COUNT for a read whose result
+kind is ``REC_RESP_ERR``, and FAIL_COUNT for a read with ``fail`` set and any
+other kind. The 32-bit counters saturate at all ones. DQ_COUNT, COL_COUNT and
+the row table counts are 16 bits and saturate at 0xFFFF. A lane storm count
+is 8 bits and saturates at 255. It stops counting once its lane is masked,
+so with a lane threshold other than zero it never passes the threshold.
+
+A threshold of zero disables its storm. A lane is masked from the read after
+the one that takes its count to the threshold. The row storm flags use the
+hit entry's count before and after the read. A read whose row misses takes
+the lowest free entry with count 1, and when all 16 entries are in use the
+row is not tracked and has no storm. Entries are freed only by a run start
+or a reset.
+
+2.3 Log
+-------
+
+A record is written for every error response and for every failing read that
+the storm rules of the specification do not suppress. A data record carries
+the new storm lanes, the row and column storm flags and both masks of the
+read. An error record carries the response, the address and the program
+fields, with masks and storm fields zero. CLASS is always zero.
+
+The log RAM is one ``ow_ram_sp`` of 256 × 256 bits. A record goes to index
+LOG_COUNT in stage 3, which registers the write, and is written in stage 4.
+The 256th record sets LOG_FULL and pulses ``ev_log_full`` in the cycle in
+which LOG_COUNT reaches 256. Later records increment LOG_DROPPED.
+
+3 Write errors
+==============
+
+A cycle with ``werr.valid`` and a response other than OKAY increments
+WRITE_ERR_COUNT. The first such response after a run start or a reset is
+captured in WERR_ADDR and WERR_INFO and pulses ``ev_write_error`` in the next
+cycle. Write errors are independent of the read pipeline and can arrive in
+the same cycle as any read.
+
+4 Clears and resets
+===================
+
+A run start, ``rst_n`` and ``bist_rst_n`` each clear the log, every counter,
+the storm state, the row table and the write error capture, and drop the
+reads in the pipeline. A result that arrives in the cycle of a run start is
+dropped. The register read sequencer runs on ``rst_n`` alone, so a soft
+reset never drops a read that the APB is waiting for.
+
+5 Register reads
+================
+
+A request is taken from idle in a cycle with ``rd_req`` set. ``rd_addr`` is
+sampled in that cycle and bits [1:0] are ignored. ``rd_ack`` is a one-cycle
+pulse with ``rd_data`` valid in the same cycle. The cycle after ``rd_ack`` is
+skipped, so ``rd_req`` must fall at most one cycle after ``rd_ack``. The read
+latencies are listed in the table below, counted from the first cycle of
+``rd_req`` to ``rd_ack``.
+
+=======================================  ====================================
+Address                                  Cycles to ``rd_ack``
+=======================================  ====================================
+counters, row table, zero registers      2
+log word, log port free                  4
+log word, records being written          4 plus one a record written
+=======================================  ====================================
+
+Record writes have priority on the log RAM port, because the read path
+never stalls. A log word read therefore waits while records are written
+back to back. At most 256 records are written after a run start, so this
+wait is bounded by the log depth, but it can exceed the 8 cycles of the
+specification's access rules. Addresses in the set that hold no register
+(0x320 to 0x3FC, 0x680 to 0x6FC and the bitmap) read as zero.
+
+6 Checks
+========
+
+The bound checkers are listed in the table below.
+
+================  ============================================================
+Checker           Properties
+================  ============================================================
+ow_fmap_chk       result ready held high, busy in the cycle after a result,
+                  ``rd_ack`` a single-cycle pulse, a register read answered
+                  within 8 cycles and a log word within 264, write error
+                  event only with a capture
+ow_fmap_chk_log   LOG_COUNT at most 256, LOG_FULL exactly at 256, the full
+                  event only on the 256th record, LOG_COUNT steps by at
+                  most one, records written at consecutive indices, never a
+                  read and a write of the RAM in one cycle
+================  ============================================================
+
+7 Verification
+==============
+
+The unit testbench (``dv/tb/ow_fmap_tb.sv``, tests in ``test_fmap.py``)
+drives ``ow_cmp_if`` and ``ow_werr_if`` through flat ports and reads the
+registers over the control read port, with ``rd_req`` falling one cycle
+after ``rd_ack``. After each scenario it waits for ``fmap_busy`` to fall,
+then reads every register of section 4.3 and every word of every logged
+record and compares them, the LOG_FULL status and the event counts with
+``dv/models/fmap_unit_model.py``, a model of section 9 written from the
+specification. The tests are listed in the table below.
+
+==============================  ==============================================
+Test                            Stimulus
+==============================  ==============================================
+test_lane_storm                 one lane failing until it storms and after
+test_lanes_cross_one_read       six lanes crossing on one read, crowded beats
+test_dead_lane_with_row_fault   a dead lane among whole-row fails
+test_row_and_column_storms      reads on a hot row, a hot column and both
+test_row_table_full             20 failing rows, three rounds
+test_log_full_and_dropped       300 logged reads with error responses
+test_read_errors                error, passing and failing reads with gaps
+test_write_errors               write errors in the cycles of read fails,
+                                an OKAY response, a second run
+test_back_to_back_same_state    consecutive reads on one lane, row and column
+test_random_stream              400 cycles a run on a small address space,
+                                four threshold sets, write errors
+test_soft_reset                 ``bist_rst_n`` after traffic
+test_log_read_during_writes     a log word read while 40 records are written
+test_reset_mid_traffic          each reset alone with reads in every stage and
+                                in the reset cycle, then a register read in
+                                the first cycle after a block reset
+==============================  ==============================================
+
+The tests run in ``make test``.

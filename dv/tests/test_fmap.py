@@ -1,0 +1,529 @@
+# ============================================================================
+# test_fmap.py : failure map unit tests
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from fmap_unit_model import KIND_DATA, KIND_ERROR, LOG_BASE, FmapModel
+
+LANES = 72
+BEATS = 8
+ACK_BOUND = 8
+LOG_WRITE_BOUND = 300
+
+
+def pack_phys(rank, bank_group, bank, row, col):
+    return col | (row << 7) | (bank << 24) | (bank_group << 26) | (rank << 28)
+
+
+def masks(fail_word):
+    """DQ mask, beat mask and lane qualifier of a 576-bit fail word."""
+    dq_mask = 0
+    beat_mask = 0
+    lane_qual = 0
+    for beat in range(BEATS):
+        beat_bits = (fail_word >> (LANES * beat)) & ((1 << LANES) - 1)
+        dq_mask |= beat_bits
+        if beat_bits:
+            beat_mask |= 1 << beat
+        if bin(beat_bits).count("1") <= 2:
+            lane_qual |= beat_bits
+    return dq_mask, beat_mask, lane_qual
+
+
+def lanes_word(lanes, beats=range(BEATS)):
+    word = 0
+    for beat in beats:
+        for lane in lanes:
+            word |= 1 << (LANES * beat + lane)
+    return word
+
+
+def fail_read(phys, fail_word, element=1, op=0, iteration=0):
+    dq_mask, beat_mask, lane_qual = masks(fail_word)
+    return {"kind": KIND_DATA, "fail": int(dq_mask != 0), "resp": 0, "phys": phys,
+            "element": element, "op": op, "iteration": iteration, "beat_mask": beat_mask,
+            "dq_mask": dq_mask, "lane_qual": lane_qual}
+
+
+def pass_read(phys, element=1, op=0, iteration=0):
+    return fail_read(phys, 0, element, op, iteration)
+
+
+def error_read(phys, resp, element=1, op=0, iteration=0):
+    return {"kind": KIND_ERROR, "fail": 1, "resp": resp, "phys": phys, "element": element,
+            "op": op, "iteration": iteration, "beat_mask": 0, "dq_mask": 0, "lane_qual": 0}
+
+
+# ============================================================================
+# Testbench
+# ============================================================================
+class Bench:
+    def __init__(self, dut, lane=0, row=0, col=0):
+        self.dut = dut
+        self.model = FmapModel(lane, row, col)
+        self.ev_log_full = 0
+        self.ev_write_error = 0
+        self.max_ack = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+        dut.rst_n.value = 0
+        dut.bist_rst_n.value = 0
+        dut.run_start.value = 0
+        dut.res_valid.value = 0
+        dut.werr_valid.value = 0
+        dut.rd_req.value = 0
+        dut.rd_addr.value = 0
+        dut.classify.value = 0
+        for name in ("res_fail", "res_kind", "res_resp", "res_phys", "res_element", "res_op",
+                     "res_iteration", "res_beat_mask", "res_dq_mask", "res_lane_qual",
+                     "werr_id", "werr_resp", "werr_addr"):
+            getattr(dut, name).value = 0
+        self.set_thresholds(self.model.lane_threshold, self.model.row_threshold,
+                            self.model.col_threshold)
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        dut.bist_rst_n.value = 1
+        cocotb.start_soon(self.monitor())
+        await RisingEdge(dut.clk)
+
+    def set_thresholds(self, lane, row, col):
+        self.model.lane_threshold = lane
+        self.model.row_threshold = row
+        self.model.col_threshold = col
+        self.dut.cfg_lane_threshold.value = lane
+        self.dut.cfg_row_threshold.value = row
+        self.dut.cfg_col_threshold.value = col
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.rst_n.value) == 0:
+                continue
+            assert int(dut.res_ready.value) == 1, "result ready dropped"
+            assert int(dut.bitmap_overflow.value) == 0
+            assert int(dut.classify_busy.value) == 0
+            assert int(dut.ev_bitmap_overflow.value) == 0
+            self.ev_log_full += int(dut.ev_log_full.value)
+            self.ev_write_error += int(dut.ev_write_error.value)
+
+    # ------------------------------------------------------------------------
+    # Stimulus
+    # ------------------------------------------------------------------------
+    async def reads(self, reads, gap_rng=None):
+        cycles = []
+        for read in reads:
+            cycles.append((read, None))
+            if gap_rng is not None and gap_rng.random() < 0.25:
+                cycles.append((None, None))
+        await self.drive_cycles(cycles)
+
+    async def drive_cycles(self, cycles):
+        """A cycle can also be a reset name, held low for that one cycle."""
+        dut = self.dut
+        for cycle in cycles:
+            if isinstance(cycle, str):
+                getattr(dut, cycle).value = 0
+                dut.res_valid.value = 1
+                dut.werr_valid.value = 1
+                dut.werr_resp.value = 2
+                self.model.clear()
+                await RisingEdge(dut.clk)
+                getattr(dut, cycle).value = 1
+                continue
+            self._apply(*cycle)
+            await RisingEdge(dut.clk)
+        dut.res_valid.value = 0
+        dut.werr_valid.value = 0
+
+    def _apply(self, read, werr):
+        dut = self.dut
+        if read is not None:
+            dut.res_valid.value = 1
+            for key in ("fail", "kind", "resp", "phys", "element", "op", "iteration",
+                        "beat_mask", "dq_mask", "lane_qual"):
+                getattr(dut, "res_" + key).value = read[key]
+            self.model.read(**read)
+        else:
+            dut.res_valid.value = 0
+        if werr is not None:
+            dut.werr_valid.value = 1
+            dut.werr_id.value = werr[0]
+            dut.werr_resp.value = werr[1]
+            dut.werr_addr.value = werr[2]
+            self.model.write_error(*werr)
+        else:
+            dut.werr_valid.value = 0
+
+    async def pulse(self, name, clear_model=True):
+        dut = self.dut
+        getattr(dut, name).value = 1 if name == "run_start" else 0
+        await RisingEdge(dut.clk)
+        getattr(dut, name).value = 0 if name == "run_start" else 1
+        if clear_model:
+            self.model.clear()
+        await RisingEdge(dut.clk)
+
+    async def idle(self):
+        dut = self.dut
+        for _ in range(50):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.fmap_busy.value) == 0:
+                await RisingEdge(dut.clk)
+                return
+        raise AssertionError("fmap_busy stuck high")
+
+    # ------------------------------------------------------------------------
+    # Register reads
+    # ------------------------------------------------------------------------
+    async def read_register(self, offset, bound=ACK_BOUND):
+        dut = self.dut
+        dut.rd_req.value = 1
+        dut.rd_addr.value = offset
+        waited = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            waited += 1
+            if int(dut.rd_ack.value):
+                value = int(dut.rd_data.value)
+                break
+            assert waited < bound, f"no rd_ack for {offset:#x} within {bound} cycles"
+        await RisingEdge(dut.clk)
+        self.max_ack = max(self.max_ack, waited)
+        # The request line falls one cycle late, as behind a registered PREADY
+        await RisingEdge(dut.clk)
+        dut.rd_req.value = 0
+        await RisingEdge(dut.clk)
+        return value
+
+    async def check_all(self, label=""):
+        await self.idle()
+        model = self.model
+        mismatches = []
+        for offset in model.register_offsets():
+            expected = model.register(offset)
+            got = await self.read_register(offset)
+            if got != expected:
+                mismatches.append(f"{offset:#06x}: got {got:#x} expected {expected:#x}")
+        assert not mismatches, f"{label}: {len(mismatches)} mismatches, first " + \
+            "; ".join(mismatches[:6])
+        assert int(self.dut.log_full.value) == int(model.log_full), "log_full status"
+        assert self.ev_log_full == model.log_full_events, \
+            f"ev_log_full {self.ev_log_full} expected {model.log_full_events}"
+        assert self.ev_write_error == model.write_error_events, \
+            f"ev_write_error {self.ev_write_error} expected {model.write_error_events}"
+        storms = [sum(1 for r in model.log if (r >> shift) & mask)
+                  for shift, mask in ((144, (1 << 72) - 1), (4, 1), (5, 1), (0, 3))]
+        self.dut._log.info(
+            "%s: %d registers and %d records matched (lane, row and column storm records "
+            "%d %d %d, error records %d, suppressed %d, dropped %d)", label,
+            len(model.register_offsets()), len(model.log), *storms, model.suppressed,
+            model.dropped)
+
+
+def spread_phys(rng, index):
+    """Distinct rows and columns for reads that should not build storms."""
+    return pack_phys(rng.getrandbits(2), rng.getrandbits(2), rng.getrandbits(2),
+                     (index * 7919 + 13) & 0x1FFFF, (index * 37) & 0x7F)
+
+
+# ============================================================================
+# Lane storms
+# ============================================================================
+@cocotb.test()
+async def test_lane_storm(dut):
+    """One lane crosses its threshold, later fails of it are suppressed."""
+    bench = Bench(dut, lane=4)
+    await bench.start()
+    rng = random.Random(1)
+    reads = [fail_read(spread_phys(rng, i), lanes_word([5], beats=[i % 8]), op=i % 6)
+             for i in range(12)]
+    reads.insert(6, pass_read(spread_phys(rng, 50)))
+    await bench.reads(reads)
+    await bench.check_all("single lane")
+    assert bench.model.storm_lane_counts().count(1) == 1 and bench.model.suppressed == 8
+
+
+@cocotb.test()
+async def test_lanes_cross_one_read(dut):
+    """Several lanes cross on one read and share one record."""
+    bench = Bench(dut, lane=3)
+    await bench.start()
+    rng = random.Random(2)
+    word = lanes_word([1, 2], beats=[0]) | lanes_word([10, 40], beats=[1]) \
+        | lanes_word([64, 71], beats=[5])
+    reads = [fail_read(spread_phys(rng, i), word) for i in range(5)]
+    # A crowded beat adds lanes to the DQ mask without qualifying them
+    crowded = word | lanes_word(range(20, 30), beats=[3])
+    reads += [fail_read(spread_phys(rng, 10 + i), crowded) for i in range(4)]
+    await bench.reads(reads)
+    await bench.check_all("lanes crossing")
+    assert max(bench.model.storm_lane_counts()) == 6
+
+
+@cocotb.test()
+async def test_dead_lane_with_row_fault(dut):
+    """A dead lane storms while a whole-row fault keeps its own record."""
+    bench = Bench(dut, lane=4, row=3)
+    await bench.start()
+    rng = random.Random(3)
+    dead = lanes_word([7])
+    fault_row = pack_phys(1, 2, 3, 0x1234, 0)
+    reads = []
+    for i in range(24):
+        if i % 3 == 1:
+            phys = fault_row | ((i * 5) & 0x7F)
+            reads.append(fail_read(phys, ((1 << 576) - 1) ^ (rng.getrandbits(8) << 100)))
+        else:
+            reads.append(fail_read(spread_phys(rng, i), dead))
+    await bench.reads(reads, gap_rng=random.Random(4))
+    await bench.check_all("dead lane and row")
+    assert bench.model.masked == 1 << 7 and bench.model.row_storm_records() == 1
+
+
+# ============================================================================
+# Row and column storms
+# ============================================================================
+@cocotb.test()
+async def test_row_and_column_storms(dut):
+    """Row and column thresholds, reads on and off the storm rows and columns."""
+    bench = Bench(dut, lane=0, row=3, col=4)
+    await bench.start()
+    rng = random.Random(5)
+    hot_row = pack_phys(0, 1, 2, 77, 0)
+    reads = []
+    for i in range(40):
+        choice = rng.randrange(4)
+        if choice == 0:
+            phys = hot_row | rng.randrange(128)
+        elif choice == 1:
+            phys = pack_phys(rng.getrandbits(2), 0, 0, rng.getrandbits(17), 99)
+        elif choice == 2:
+            phys = hot_row | 99
+        else:
+            phys = spread_phys(rng, i)
+        lanes = rng.sample(range(LANES), rng.randrange(1, 3))
+        reads.append(fail_read(phys, lanes_word(lanes, beats=[rng.randrange(8)])))
+    await bench.reads(reads)
+    await bench.check_all("row and column")
+    assert bench.model.row_storm_records() and bench.model.col_storm_records()
+
+
+@cocotb.test()
+async def test_row_table_full(dut):
+    """Twenty failing rows, the last four are not tracked."""
+    bench = Bench(dut, lane=0, row=2, col=0)
+    await bench.start()
+    rng = random.Random(6)
+    rows = [pack_phys(i % 4, (i >> 2) % 4, i % 3, 1000 + i, 0) for i in range(20)]
+    reads = []
+    for round_index in range(3):
+        for index, row in enumerate(rows):
+            reads.append(fail_read(row | rng.randrange(128),
+                                   lanes_word([index % LANES], beats=[round_index])))
+    await bench.reads(reads)
+    await bench.check_all("row table full")
+    assert len(bench.model.rows) == 16
+
+
+# ============================================================================
+# Log full, read errors and write errors
+# ============================================================================
+@cocotb.test()
+async def test_log_full_and_dropped(dut):
+    """Three hundred logged reads fill the log and the rest are dropped."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(7)
+    reads = []
+    for i in range(300):
+        if i % 17 == 5:
+            reads.append(error_read(spread_phys(rng, i), rng.choice((1, 2, 3)), op=i % 6))
+        else:
+            reads.append(fail_read(spread_phys(rng, i), rng.getrandbits(576) | 1,
+                                   element=i % 64, op=i % 6, iteration=i))
+    await bench.reads(reads)
+    await bench.check_all("log full")
+    assert bench.model.dropped == 44
+
+
+@cocotb.test()
+async def test_read_errors(dut):
+    """Error responses among passing and failing reads give type 1 records."""
+    bench = Bench(dut, lane=2, row=2, col=2)
+    await bench.start()
+    rng = random.Random(8)
+    reads = []
+    for i in range(60):
+        phys = pack_phys(0, 0, rng.randrange(2), rng.randrange(3), rng.randrange(3))
+        pick = rng.randrange(3)
+        if pick == 0:
+            reads.append(error_read(phys, rng.choice((1, 2, 3)), element=i % 64,
+                                    iteration=rng.getrandbits(11)))
+        elif pick == 1:
+            reads.append(pass_read(phys))
+        else:
+            reads.append(fail_read(phys, lanes_word([rng.randrange(LANES)],
+                                                   beats=[rng.randrange(8)])))
+    await bench.reads(reads, gap_rng=random.Random(9))
+    await bench.check_all("read errors")
+
+
+@cocotb.test()
+async def test_write_errors(dut):
+    """Write errors in the same cycles as read fails, first capture per run."""
+    bench = Bench(dut, lane=3)
+    await bench.start()
+    rng = random.Random(10)
+    cycles = []
+    for i in range(30):
+        read = fail_read(spread_phys(rng, i), lanes_word([i % 5], beats=[i % 8]))
+        werr = None
+        if i in (4, 5, 9, 20):
+            werr = (rng.getrandbits(7), rng.choice((2, 3)), rng.getrandbits(40))
+        elif i == 12:
+            werr = (3, 0, 0x12345)    # an OKAY response is not an error
+        cycles.append((read, werr))
+    await bench.drive_cycles(cycles)
+    await bench.check_all("write errors")
+
+    # A new run captures its own first error
+    await bench.pulse("run_start")
+    await bench.check_all("after run start")
+    await bench.drive_cycles([(None, (0x55, 2, 0xAB_CDEF_0123)), (None, (0x11, 3, 0x40))])
+    await bench.check_all("second run")
+
+
+# ============================================================================
+# Back-to-back hazards
+# ============================================================================
+@cocotb.test()
+async def test_back_to_back_same_state(dut):
+    """Consecutive reads on one lane, row entry and column, with low thresholds."""
+    bench = Bench(dut, lane=2, row=2, col=2)
+    await bench.start()
+    phys = pack_phys(2, 1, 0, 500, 17)
+    reads = [fail_read(phys, lanes_word([9], beats=[b])) for b in range(5)]
+    reads += [fail_read(pack_phys(3, 3, 3, 900 + i, 17), lanes_word([11, 12], beats=[i]))
+              for i in range(4)]
+    reads += [fail_read(pack_phys(0, 0, 1, 7, i), lanes_word([30])) for i in range(4)]
+    await bench.reads(reads)
+    await bench.check_all("back to back")
+    model = bench.model
+    assert model.storm_lane_counts().count(0) < len(model.log)
+    assert model.row_storm_records() and model.col_storm_records()
+
+
+@cocotb.test()
+async def test_random_stream(dut):
+    """Random back-to-back traffic on a small address space, several thresholds."""
+    for seed, thresholds in ((21, (3, 4, 5)), (22, (1, 1, 1)), (23, (0, 2, 0)),
+                             (24, (255, 6, 2))):
+        bench = Bench(dut, *thresholds)
+        if seed == 21:
+            await bench.start()
+        else:
+            bench.set_thresholds(*thresholds)
+            await bench.pulse("run_start", clear_model=False)
+            cocotb.start_soon(bench.monitor())
+        rng = random.Random(seed)
+        cycles = []
+        for i in range(400):
+            read = None
+            if rng.random() < 0.85:
+                phys = pack_phys(rng.randrange(2), 0, rng.randrange(2), rng.randrange(12),
+                                 rng.randrange(6))
+                pick = rng.random()
+                if pick < 0.05:
+                    read = error_read(phys, rng.choice((1, 2, 3)))
+                elif pick < 0.2:
+                    read = pass_read(phys)
+                else:
+                    lanes = rng.sample(range(LANES), rng.choice((1, 1, 2, 3, 8)))
+                    beats = rng.sample(range(BEATS), rng.randrange(1, 9))
+                    read = fail_read(phys, lanes_word(lanes, beats), element=i % 64,
+                                     op=i % 6, iteration=i)
+            werr = None
+            if rng.random() < 0.03:
+                werr = (rng.getrandbits(7), rng.randrange(4), rng.getrandbits(40))
+            cycles.append((read, werr))
+        await bench.drive_cycles(cycles)
+        await bench.check_all(f"random seed {seed}")
+
+
+# ============================================================================
+# Resets and register access
+# ============================================================================
+@cocotb.test()
+async def test_soft_reset(dut):
+    """A BIST soft reset empties the log and clears every counter."""
+    bench = Bench(dut, lane=2, row=2, col=2)
+    await bench.start()
+    rng = random.Random(12)
+    reads = [fail_read(spread_phys(rng, i), lanes_word([i % 3])) for i in range(20)]
+    await bench.drive_cycles([(r, (1, 2, 0x100)) for r in reads])
+    await bench.check_all("before soft reset")
+    await bench.pulse("bist_rst_n")
+    await bench.check_all("after soft reset")
+    await bench.reads(reads[:5])
+    await bench.check_all("after soft reset and reads")
+
+
+@cocotb.test()
+async def test_log_read_during_writes(dut):
+    """A log word read waits while records are written, other reads do not."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(13)
+    first = [fail_read(spread_phys(rng, i), rng.getrandbits(576) | 1) for i in range(4)]
+    await bench.reads(first)
+    await bench.idle()
+    expected = bench.model.register(LOG_BASE + 4)
+    stream = [fail_read(spread_phys(rng, 100 + i), rng.getrandbits(576) | 1)
+              for i in range(40)]
+    writer = cocotb.start_soon(bench.reads(stream))
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    got = await bench.read_register(LOG_BASE + 4, bound=LOG_WRITE_BOUND)
+    assert got == expected, f"log word read during writes: {got:#x} expected {expected:#x}"
+    await writer
+    bench.max_ack = 0
+    await bench.check_all("after streamed writes")
+    assert bench.max_ack <= ACK_BOUND
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Each reset alone with reads in every stage, then a read at once."""
+    bench = Bench(dut, lane=2, row=3, col=2)
+    await bench.start()
+    rng = random.Random(14)
+    for reset in ("bist_rst_n", "rst_n"):
+        cycles = []
+        for i in range(30):
+            lanes = rng.sample(range(LANES), rng.choice((1, 2, 5)))
+            phys = pack_phys(0, 1, rng.randrange(2), rng.randrange(4), rng.randrange(4))
+            werr = (i, 3, 0x1000 + i) if i % 11 == 3 else None
+            cycles.append((fail_read(phys, lanes_word(lanes, [i % 8]), iteration=i), werr))
+        # The reset cycle itself carries a read and a write error, both dropped
+        cycles.insert(17, reset)
+        await bench.drive_cycles(cycles)
+        await bench.check_all(f"{reset} in mid traffic")
+    # A register read in the first cycle after a block reset
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.model.clear()
+    value = await bench.read_register(0x0F4)
+    assert value == 0, f"READ_COUNT {value:#x} after reset"

@@ -1,0 +1,92 @@
+// ============================================================================
+// ow_fmap_chk.sv : bound checks of the failure map
+// ============================================================================
+
+module ow_fmap_chk
+  import ow_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  clear,
+    input logic                  in_valid,
+    input logic                  in_ready,
+    input logic                  busy,
+    input logic                  rd_req,
+    input logic [APB_ADDR_W-1:0] rd_addr,
+    input logic                  rd_ack,
+    input logic                  ev_write_error,
+    input logic                  werr_captured
+);
+
+  // Register reads are answered within ACK_BOUND cycles. A log word waits
+  // behind the record writes, at most one a cycle for the whole log.
+  localparam int unsigned ACK_BOUND = 8;
+  localparam int unsigned LOG_ACK_BOUND = LOG_DEPTH + ACK_BOUND;
+  localparam int unsigned WAIT_W = $clog2(LOG_ACK_BOUND + 2);
+
+  // ==========================================================================
+  // Result channel
+  // ==========================================================================
+  a_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready)
+  else $error("failure map not ready for a compare result");
+
+  // The reset is sampled in the antecedent as well, because a result may be
+  // presented in the last cycle of a reset and dropped.
+  a_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid && !clear |=> busy)
+  else $error("fmap_busy low with a result in the input register");
+
+  // ==========================================================================
+  // Register reads
+  // ==========================================================================
+  logic [WAIT_W-1:0] wait_cycles;
+  logic              log_address;
+
+  assign log_address = (rd_addr >= REG_LOG_BASE)
+      && (rd_addr < REG_LOG_BASE + APB_ADDR_W'(32 * LOG_DEPTH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rd_req || rd_ack) begin
+      wait_cycles <= '0;
+    end else if (wait_cycles != '1) begin
+      wait_cycles <= wait_cycles + 1'b1;
+    end
+  end
+
+  a_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ack |=> !rd_ack)
+  else $error("rd_ack held for two cycles");
+
+  a_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req && !log_address |-> wait_cycles < WAIT_W'(ACK_BOUND))
+  else $error("register read not answered within %0d cycles", ACK_BOUND);
+
+  a_log_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req && log_address |-> wait_cycles < WAIT_W'(LOG_ACK_BOUND))
+  else $error("log read not answered within %0d cycles", LOG_ACK_BOUND);
+
+  // ==========================================================================
+  // Write errors
+  // ==========================================================================
+  a_first_error :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_write_error |-> werr_captured)
+  else $error("write error event without a capture");
+
+endmodule
+
+bind ow_fmap ow_fmap_chk u_fmap_chk (
+    .clk           (clk),
+    .rst_n         (rst_n && bist_rst_n),
+    .clear         (run.run_start),
+    .in_valid      (result.valid),
+    .in_ready      (result.ready),
+    .busy          (run.fmap_busy),
+    .rd_req        (ctl.rd_req),
+    .rd_addr       (ctl.rd_addr),
+    .rd_ack        (ctl.rd_ack),
+    .ev_write_error(ctl.ev_write_error),
+    .werr_captured (werr_valid)
+);
