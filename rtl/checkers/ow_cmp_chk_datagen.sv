@@ -11,15 +11,24 @@ module ow_cmp_chk_datagen
     input logic out_valid
 );
 
+  // Reset taken at the last edge. A one-cycle synchronous reset has already
+  // risen again when the edge's assertions are evaluated, so this keeps them
+  // off in that cycle too.
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   // ==========================================================================
   // Fixed latency
   // ==========================================================================
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##DATAGEN_LATENCY out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) in_valid |-> ##DATAGEN_LATENCY out_valid)
   else $error("generator word missing %0d cycles after its request", DATAGEN_LATENCY);
 
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) out_valid |-> $past(
       in_valid, DATAGEN_LATENCY
   ))
   else $error("generator word without a request");

@@ -18,6 +18,15 @@ module ow_fmap_chk
     input logic                  werr_captured
 );
 
+  // Reset taken at the last edge. A one-cycle synchronous reset has already
+  // risen again when the edge's assertions are evaluated, so this keeps them
+  // off in that cycle too.
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   // Register reads are answered within ACK_BOUND cycles. A log word waits
   // behind the record writes, at most one a cycle for the whole log.
   localparam int unsigned ACK_BOUND = 8;
@@ -28,13 +37,13 @@ module ow_fmap_chk
   // Result channel
   // ==========================================================================
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) in_ready)
   else $error("failure map not ready for a compare result");
 
   // The reset is sampled in the antecedent as well, because a result may be
   // presented in the last cycle of a reset and dropped.
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid && !clear |=> busy)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) rst_n && in_valid && !clear |=> busy)
   else $error("fmap_busy low with a result in the input register");
 
   // ==========================================================================
@@ -55,16 +64,16 @@ module ow_fmap_chk
   end
 
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ack |=> !rd_ack)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) rd_ack |=> !rd_ack)
   else $error("rd_ack held for two cycles");
 
   a_ack_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       rd_req && !log_address |-> wait_cycles < WAIT_W'(ACK_BOUND))
   else $error("register read not answered within %0d cycles", ACK_BOUND);
 
   a_log_ack_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       rd_req && log_address |-> wait_cycles < WAIT_W'(LOG_ACK_BOUND))
   else $error("log read not answered within %0d cycles", LOG_ACK_BOUND);
 
@@ -72,7 +81,7 @@ module ow_fmap_chk
   // Write errors
   // ==========================================================================
   a_first_error :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_write_error |-> werr_captured)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ev_write_error |-> werr_captured)
   else $error("write error event without a capture");
 
 endmodule
