@@ -18,6 +18,7 @@ that starts to pass is reported as well.
 ========  ==================================  ==================================================
 Kind      Item                                Reason
 ========  ==================================  ==================================================
+test      issue_mixed_column                  A read-then-write element walked with the column fastest runs about 0.017 steps a cycle, below the 0.9 bursts a cycle of the architecture's budget for mixed elements. The same-row order that catches coupling between columns of one row makes each step wait for the previous step's write, so the rate is one step per read and write round trip. Walked with the row fastest, the same element runs 1.085 bursts a cycle (issue_mixed_stream).
 test      top_mission_window_refusals         The window firewall is not built, so a mission request inside an active window is forwarded and answered by the controller instead of being refused with DECERR.
 feature   Window firewall and drain           ow_share does not refuse mission requests inside active windows, does not drain forwarded transactions after a commit and does not check BIST requests against the closed windows. VIOL_COUNT, VIOL_ADDR and WINDOW_STATUS bits 7 to 4 and 8 stay zero.
 feature   Online and diagnostic BIST runs     The sequencer accepts an element inside an active window in online and diagnostic mode, but without the firewall and the token bucket such a run neither keeps mission traffic out of its rows nor keeps to its share. Only offline runs are supported.
