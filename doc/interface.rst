@@ -128,16 +128,19 @@ described in section 7.4.
 
 Registers are 32 bits wide at word-aligned byte offsets. Every access
 completes without wait states, except reads in the failure map's address set
-(section 4.3), which hold ``apb_pready`` low until the data is available. Such
-a read takes at most 8 cycles, except a log word read while records are being
-written, which waits for the writes to pause and takes at most 264 cycles. ``apb_pslverr`` is asserted, and a write has no effect, in
-the cases below.
+(section 4.3), which hold ``apb_pready`` low until the data is available, at
+most 8 cycles. ``apb_pslverr`` is asserted, and a write has no effect, in the
+cases below.
 
 - The address is not in the register map.
 - The register is read-only and the access is a write.
 - The write is to a register marked *locked* while ``STATUS.BUSY`` is set.
 - The write sets ``CTRL.START`` while ``STATUS.BUSY`` or
-  ``STATUS.SRST_BUSY`` is set.
+  ``STATUS.SRST_BUSY`` is set, or while STATE is fatal.
+- The write sets ``CTRL.START`` while MODE is online or diagnostic. Runs in
+  these modes need the window firewall, which this build does not contain.
+- The write is to MAP while a window of the active set is valid, because the
+  firewall decodes mission addresses with the map.
 - The write sets ``MODE`` to 3 or a port weight to 0 or above 4.
 
 Reserved bits read as zero and are ignored on write.
@@ -354,7 +357,7 @@ PAUSE        4       [31:0] cycles
 ===========  ======  ===========================================================
 
 Backgrounds are 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe and
-4 keyed. Other values are treated as solid.
+4 keyed. Other values are treated as solid. Fast axis 3 walks as fast axis 0.
 
 6.2 Element walk
 ----------------
@@ -393,7 +396,10 @@ in progress, from 0, modulo 2048. Outside any loop it is 0.
 HAMMER reads column 0 of row A and row B of one bank alternately, starting
 with row A, for ``pair count`` pairs. Each hammer read is issued only after the
 previous hammer read has returned, so the controller never holds two hammer
-reads to reorder into one activation. Hammer reads are not compared.
+reads to reorder into one activation. Hammer reads are not compared. A HAMMER
+is checked like an element range: its rank, bank group, bank and both rows
+must lie within the geometry (code 4), and in online and diagnostic mode both
+rows must lie inside one active window of its rank (code 5).
 
 PAUSE waits until every earlier op has its response and then for ``cycles``
 more cycles with no BIST traffic.
@@ -402,9 +408,11 @@ more cycles with no BIST traffic.
 ------------------
 
 Each instruction is checked when it is reached. An instruction that fails a
-check of section 4.4 emits no step. The ops already issued complete, then
-STATE becomes program error with ERROR and ERROR_INDEX set, and IRQ
-PROG_ERROR is raised.
+check of section 4.4 emits no step, and ERROR and ERROR_INDEX are set at once
+while STATE is stopping. The ops already issued complete, then STATE becomes
+program error and IRQ PROG_ERROR is raised. An ABORT while stopping after a
+program error ends in aborted with ERROR and ERROR_INDEX kept, and raises
+DONE only.
 
 6.6 Diagnostic mode
 -------------------
