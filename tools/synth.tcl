@@ -38,7 +38,10 @@ link_design $top
 read_sdc $sdc
 
 # Synthesis
-synthesize
+# The balanced goal spends the slack on area once its layout estimate meets
+# the clock, which left the ideal-clock slack of the mixing rounds negative.
+# The speed goal keeps the margin for about 2% more area.
+synthesize -goal speed
 write_netlist $output/$top.v
 
 # Reports
