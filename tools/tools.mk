@@ -12,7 +12,8 @@ SLOW_LIBS  := $(ASAP7_LIBS)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
               $(ASAP7_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
               $(ASAP7_LIBS)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 MACRO_LIBS := $(ASAP7_LIBS)/fakeregfile_128x64.lib \
-              $(ASAP7_LIBS)/fakeram7_256x256.lib
+              $(ASAP7_LIBS)/fakeram7_256x256.lib \
+              $(ASAP7_LIBS)/fakeram7_64x256.lib
 
 # Design rule check
 # The macro models are read as trusted cells. With --rules chip and
