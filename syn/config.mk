@@ -16,9 +16,11 @@ export SYNTH_NETLIST_FILES ?= $(PROJECT)/build/synth/ow_top.v
 
 # Macros
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-                             $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+                             $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS     = $(LIB_DIR)/fakeregfile_128x64.lib \
-                             $(LIB_DIR)/fakeram7_256x256.lib
+                             $(LIB_DIR)/fakeram7_256x256.lib \
+                             $(LIB_DIR)/fakeram7_64x256.lib
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 

@@ -87,24 +87,35 @@ arrays from flops, because synthesis refuses a memory above that size. The
 wrappers pick the implementation from WIDTH × DEPTH at elaboration. The
 mapping is listed in the table below.
 
-============  ===================  ========================================
-Wrapper       Above 4,096 bits     Tiling
-============  ===================  ========================================
-ow_ram_1r1w   fakeregfile_128x64   ceil(WIDTH / 64) columns by
-                                   ceil(DEPTH / 128) rows
-ow_ram_sp     fakeram7_256x256     ceil(WIDTH / 256) columns by
-                                   ceil(DEPTH / 256) rows
-============  ===================  ========================================
+============  =============  ===================  ==============================
+Wrapper       DEPTH          Macro                Tiling
+============  =============  ===================  ==============================
+ow_ram_1r1w   any            fakeregfile_128x64   ceil(WIDTH / 64) columns by
+                                                  ceil(DEPTH / 128) rows
+ow_ram_sp     up to 64       fakeram7_64x256      ceil(WIDTH / 256) columns,
+                                                  one row
+ow_ram_sp     above 64       fakeram7_256x256     ceil(WIDTH / 256) columns by
+                                                  ceil(DEPTH / 256) rows
+============  =============  ===================  ==============================
 
 The arrays used in the block are listed in the table below.
 
-====================  ===========  ======================================
+====================  ===========  ============================================
 Array                 Wrapper      Implementation
-====================  ===========  ======================================
+====================  ===========  ============================================
 Read tracker          ow_ram_1r1w  one fakeregfile_128x64
-Failure log           ow_ram_sp    one fakeram7_256x256
-Row bitmap            ow_ram_1r1w  eight fakeregfile_128x64 (1,024 × 64)
-====================  ===========  ======================================
+Failure log           ow_ram_sp    four banks of 64 × 256, each one
+                                   fakeram7_64x256
+Row bitmap            ow_ram_1r1w  eight fakeregfile_128x64 (1,024 × 64), not
+                                   built
+====================  ===========  ============================================
+
+With more than one row of tiles, the address bits above the tile's own
+address select the row, and a flop that follows the read enable selects the
+row of tiles that drives the read data. The row select array is padded with
+zero to a power of two, so that the select never reads past its end. With a
+single row the tile output drives the read data directly and there is no
+select flop.
 
 2.1 One-read one-write RAM
 --------------------------
@@ -113,9 +124,7 @@ A write takes effect at the clock edge that samples ``wr_en``. ``rd_data``
 is registered and holds the word addressed at the edge that sampled
 ``rd_en``, from the cycle after that edge until the next read. A read and a
 write of one address at one edge return the old word. Both macro clocks are
-tied to ``clk`` and the write mask is tied high. With more than one row of
-tiles, the address bits above bit 6 select the row, and a flop that follows
-the read enable selects the row of tiles that drives ``rd_data``.
+tied to ``clk`` and the write mask is tied high.
 
 The old-word behaviour at a read-write collision is taken from the macro's
 simulation model. The Liberty file of fakeregfile_128x64 gives separate
@@ -127,14 +136,14 @@ silicon must be confirmed against the macro vendor's data.
 
 A cycle with ``en`` and ``we`` high writes ``wdata``. A cycle with ``en``
 high and ``we`` low reads, and ``rdata`` holds the word from the next cycle
-until the next read. A write leaves ``rdata`` unchanged. fakeram7_256x256
-has no write mask pin in its Liberty or LEF view, so every write is a whole
-word.
+until the next read. A write leaves ``rdata`` unchanged. Neither
+fakeram7_64x256 nor fakeram7_256x256 has a write mask pin in its Liberty or
+LEF view, so every write is a whole word.
 
 2.3 Macro models
 ----------------
 
-The simulation models of the two macros have the pins of their Liberty
+The simulation models of the three macros have the pins of their Liberty
 files, listed in the table below. Enables are active high and every input is
 sampled on the rising edge of its clock. The output register changes only on
 a read.
@@ -145,11 +154,15 @@ Macro               Pins
 fakeregfile_128x64  rclk, wclk, rdata_out[63:0], wen_in, ren_in,
                     raddr_in[6:0], waddr_in[6:0], wdata_in[63:0],
                     wmask_in[63:0] (1 writes the bit)
+fakeram7_64x256     clk, rd_out[255:0], we_in, ce_in, addr_in[5:0],
+                    wd_in[255:0]
 fakeram7_256x256    clk, rd_out[255:0], we_in, ce_in, addr_in[7:0],
                     wd_in[255:0]
 ==================  ==================================================
 
-Their contents start unknown in simulation, as on silicon.
+Their contents start unknown in simulation, as on silicon. The Liberty and
+LEF files of every macro in the table are listed in the synthesis and layout
+settings.
 
 3 Bound checkers
 ================
@@ -176,8 +189,9 @@ ow_lib_chk_fork    input persistent, each branch offered a token once,
                    input accepted only when every branch has taken it
 =================  =========================================================
 
-PTR_W must be wide enough that 2\ :sup:`PTR_W` exceeds DEPTH, which
-ow_chk_queue checks at elaboration. Properties use ``|->``, ``|=>``,
+PTR_W must be wide enough that 2\ :sup:`PTR_W` exceeds DEPTH + 1, so an
+occupancy one above DEPTH does not wrap to an allowed value. ow_chk_queue
+checks this at elaboration. Properties use ``|->``, ``|=>``,
 ``$stable`` and saturating counters only, because the open simulator does
 not check ``or``, ``within`` or ``[->N]``. ow_join has no clock and carries
 no bound checks.
@@ -203,5 +217,15 @@ test_fork             every branch gets every token once, input accepted when
 test_join             500 random input and ready patterns
 test_ram_1r1w         128 × 64, 1,024 × 64, 256 × 100 on macros and 32 × 16 on
                       flops against a Python array, with read-write collisions
-test_ram_sp           256 × 256 on the macro and 16 × 32 on flops
+test_ram_sp           256 × 256 on fakeram7_256x256 and 16 × 32 on flops
+test_eb_reset         one-cycle reset while full with a token offered, empty
+                      and ready in the first cycle after it, a token taken
+                      there and nothing older seen again
+test_fifo_reset       as test_eb_reset for DEPTH 5 and DEPTH 1, count zero
+                      after the reset
+test_fork_reset       a token taken by one branch before a reset is offered on
+                      every branch in the first cycle after it
 ====================  ==========================================================
+
+The library testbench has no ow_ram_sp of 64 words or fewer on a macro. That
+shape is exercised only through the failure log, by the ow_fmap unit tests.

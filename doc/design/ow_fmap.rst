@@ -27,7 +27,7 @@ ow_fmap           input register, read counters, record stage, busy
 ow_fmap_lanes     DQ_COUNT, lane storm counts and masked lanes
 ow_fmap_cols      COL_COUNT and column storms
 ow_fmap_rowtab    16-entry row table and row storms
-ow_fmap_log       logging decision, log counters, log RAM and its port
+ow_fmap_log       logging decision, log counters, four log banks
 ow_fmap_werr      WRITE_ERR_COUNT and the first write error
 ow_fmap_regs      register reads
 ================  ===========================================================
@@ -63,7 +63,7 @@ Stage    Contents
 2        READ_COUNT, FAIL_COUNT, READ_ERR_COUNT, DQ_COUNT, COL_COUNT, lane
          storm counts and masks, row table, storm flags of the read
 3        logging decision, LOG_COUNT, LOG_DROPPED, SUPPRESSED, LOG_FULL
-4        record write into the log RAM
+4        record write into its log bank
 =======  =====================================================================
 
 Every piece of state is read and written in one stage. The lane counters,
@@ -108,10 +108,20 @@ the new storm lanes, the row and column storm flags and both masks of the
 read. An error record carries the response, the address and the program
 fields, with masks and storm fields zero. CLASS is always zero.
 
-The log RAM is one ``ow_ram_sp`` of 256 × 256 bits. A record goes to index
-LOG_COUNT in stage 3, which registers the write, and is written in stage 4.
-The 256th record sets LOG_FULL and pulses ``ev_log_full`` in the cycle in
-which LOG_COUNT reaches 256. Later records increment LOG_DROPPED.
+The log RAM is four banks, each an ``ow_ram_sp`` of 64 × 256 bits on one
+fakeram7_64x256. Bits [1:0] of the record index select the bank and bits
+[7:2] the word in it. A record goes to index LOG_COUNT in stage 3, which
+registers the write, and is written in stage 4. The 256th record sets
+LOG_FULL and pulses ``ev_log_full`` in the cycle in which LOG_COUNT reaches
+256. Later records increment LOG_DROPPED.
+
+Records are written in index order, at most one a cycle, so a bank is
+written at most once in any four cycles. A register read takes its bank in
+any cycle in which the record stage is not writing that bank, and the other
+three banks are written meanwhile without a stall. A read that meets a write
+to its own bank therefore waits exactly one cycle. The four macros take
+an area of 6,070 in the unit of their Liberty files, against 2,752 for the
+one fakeram7_256x256 that would hold the log without banks.
 
 3 Write errors
 ==============
@@ -145,16 +155,16 @@ latencies are listed in the table below, counted from the first cycle of
 Address                                  Cycles to ``rd_ack``
 =======================================  ====================================
 counters, row table, zero registers      2
-log word, log port free                  4
-log word, records being written          4 plus one a record written
+log word, bank free                      4
+log word, bank written in stage 4        5
 =======================================  ====================================
 
-Record writes have priority on the log RAM port, because the read path
-never stalls. A log word read therefore waits while records are written
-back to back. At most 256 records are written after a run start, so this
-wait is bounded by the log depth, but it can exceed the 8 cycles of the
-specification's access rules. Addresses in the set that hold no register
-(0x320 to 0x3FC, 0x680 to 0x6FC and the bitmap) read as zero.
+ow_regs raises ``rd_req`` in the first cycle of the APB access phase, so the
+APB wait is the number of cycles to ``rd_ack``. Every read is therefore
+answered within the 8 cycles of the specification's access rules, also while
+records are written back to back. Addresses in
+the set that hold no register (0x320 to 0x3FC, 0x680 to 0x6FC and the bitmap)
+read as zero.
 
 6 Checks
 ========
@@ -165,13 +175,16 @@ The bound checkers are listed in the table below.
 Checker           Properties
 ================  ============================================================
 ow_fmap_chk       result ready held high, busy in the cycle after a result,
-                  ``rd_ack`` a single-cycle pulse, a register read answered
-                  within 8 cycles and a log word within 264, write error
-                  event only with a capture
+                  ``rd_ack`` a single-cycle pulse with a request, the
+                  address held while waiting, every register read, log
+                  words included, answered after at most 8 wait cycles,
+                  write error event only with a capture
 ow_fmap_chk_log   LOG_COUNT at most 256, LOG_FULL exactly at 256, the full
                   event only on the 256th record, LOG_COUNT steps by at
-                  most one, records written at consecutive indices, never a
-                  read and a write of the RAM in one cycle
+                  most one, records written at consecutive indices, a bank
+                  written at most once in four cycles, never a read and a
+                  write of one bank in one cycle, a bank read only on
+                  request, a waiting read granted in the next cycle
 ================  ============================================================
 
 7 Verification
@@ -186,26 +199,31 @@ record and compares them, the LOG_FULL status and the event counts with
 ``dv/models/fmap_unit_model.py``, a model of section 9 written from the
 specification. The tests are listed in the table below.
 
-==============================  ==============================================
-Test                            Stimulus
-==============================  ==============================================
-test_lane_storm                 one lane failing until it storms and after
-test_lanes_cross_one_read       six lanes crossing on one read, crowded beats
-test_dead_lane_with_row_fault   a dead lane among whole-row fails
-test_row_and_column_storms      reads on a hot row, a hot column and both
-test_row_table_full             20 failing rows, three rounds
-test_log_full_and_dropped       300 logged reads with error responses
-test_read_errors                error, passing and failing reads with gaps
-test_write_errors               write errors in the cycles of read fails,
-                                an OKAY response, a second run
-test_back_to_back_same_state    consecutive reads on one lane, row and column
-test_random_stream              400 cycles a run on a small address space,
-                                four threshold sets, write errors
-test_soft_reset                 ``bist_rst_n`` after traffic
-test_log_read_during_writes     a log word read while 40 records are written
-test_reset_mid_traffic          each reset alone with reads in every stage and
-                                in the reset cycle, then a register read in
-                                the first cycle after a block reset
-==============================  ==============================================
+==================================  ==============================================
+Test                                Stimulus
+==================================  ==============================================
+test_lane_storm                     one lane failing until it storms and after
+test_lanes_cross_one_read           six lanes crossing on one read, crowded beats
+test_dead_lane_with_row_fault       a dead lane among whole-row fails
+test_row_and_column_storms          reads on a hot row, a hot column and both
+test_row_table_full                 20 failing rows, three rounds
+test_log_full_and_dropped           300 logged reads with error responses
+test_read_errors                    error, passing and failing reads with gaps
+test_write_errors                   write errors in the cycles of read fails,
+                                    an OKAY response, a second run
+test_back_to_back_same_state        consecutive reads on one lane, row and column
+test_random_stream                  400 cycles a run on a small address space,
+                                    four threshold sets, write errors
+test_soft_reset                     ``bist_rst_n`` after traffic
+test_log_read_during_writes         a log word read while 40 records are written,
+                                    within 8 cycles
+test_log_reads_back_to_back_writes  three rounds of 300 records on consecutive
+                                    cycles, with LOG_COUNT and a word of one of
+                                    the six newest records read at random phases,
+                                    every read within 8 cycles
+test_reset_mid_traffic              each reset alone with reads in every stage and
+                                    in the reset cycle, then a register read in
+                                    the first cycle after a block reset
+==================================  ==============================================
 
 The tests run in ``make test``.

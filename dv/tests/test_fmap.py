@@ -8,12 +8,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from fmap_unit_model import KIND_DATA, KIND_ERROR, LOG_BASE, FmapModel
+from fmap_unit_model import KIND_DATA, KIND_ERROR, LOG_BASE, LOG_COUNT, FmapModel
 
 LANES = 72
 BEATS = 8
 ACK_BOUND = 8
-LOG_WRITE_BOUND = 300
 
 
 def pack_phys(rank, bank_group, bank, row, col):
@@ -69,6 +68,7 @@ class Bench:
         self.ev_log_full = 0
         self.ev_write_error = 0
         self.max_ack = 0
+        self.ack_counts = {}
 
     async def start(self):
         dut = self.dut
@@ -201,6 +201,7 @@ class Bench:
             assert waited < bound, f"no rd_ack for {offset:#x} within {bound} cycles"
         await RisingEdge(dut.clk)
         self.max_ack = max(self.max_ack, waited)
+        self.ack_counts[waited] = self.ack_counts.get(waited, 0) + 1
         # The request line falls one cycle late, as behind a registered PREADY
         await RisingEdge(dut.clk)
         dut.rd_req.value = 0
@@ -482,7 +483,7 @@ async def test_soft_reset(dut):
 
 @cocotb.test()
 async def test_log_read_during_writes(dut):
-    """A log word read waits while records are written, other reads do not."""
+    """A log word read in the middle of a record stream keeps the access bound."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(13)
@@ -495,11 +496,67 @@ async def test_log_read_during_writes(dut):
     writer = cocotb.start_soon(bench.reads(stream))
     for _ in range(3):
         await RisingEdge(dut.clk)
-    got = await bench.read_register(LOG_BASE + 4, bound=LOG_WRITE_BOUND)
+    got = await bench.read_register(LOG_BASE + 4)
     assert got == expected, f"log word read during writes: {got:#x} expected {expected:#x}"
     await writer
     bench.max_ack = 0
     await bench.check_all("after streamed writes")
+    assert bench.max_ack <= ACK_BOUND
+
+
+@cocotb.test()
+async def test_log_reads_back_to_back_writes(dut):
+    """Log words read over the control port while a record is written every cycle.
+
+    Each round streams 300 logged reads with no gap, so the log fills and the
+    last records are dropped. Meanwhile LOG_COUNT is read, then a word of one
+    of the newest records below that count, at a random phase against the
+    writes. Every read must be answered within the access bound and match the
+    model.
+    """
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(15)
+    reads_checked = 0
+    for round_index in range(3):
+        if round_index:
+            await bench.pulse("run_start")
+        stream = []
+        for i in range(300):
+            phys = spread_phys(rng, 1000 * round_index + i)
+            if i % 23 == 7:
+                stream.append(error_read(phys, rng.choice((1, 2, 3)), op=i % 6))
+            else:
+                stream.append(fail_read(phys, rng.getrandbits(576) | 1, element=i % 64,
+                                        op=i % 6, iteration=i))
+        # The model takes each record when it is driven, ahead of the RAM, so
+        # the expected words are copied before the reads start.
+        expected_log = FmapModel()
+        for read in stream:
+            expected_log.read(**read)
+        writer = cocotb.start_soon(bench.reads(stream))
+        for _ in range(2):
+            await RisingEdge(dut.clk)
+        while not writer.done():
+            count = await bench.read_register(LOG_COUNT)
+            assert count <= len(expected_log.log), f"LOG_COUNT {count} mid stream"
+            if count:
+                index = count - 1 - rng.randrange(min(count, 6))
+                offset = LOG_BASE + 32 * index + 4 * rng.randrange(8)
+                got = await bench.read_register(offset)
+                want = expected_log.register(offset)
+                assert got == want, \
+                    f"round {round_index} record {index} word {offset:#x}: got {got:#x} " \
+                    f"expected {want:#x}"
+                reads_checked += 1
+            for _ in range(rng.randrange(4)):
+                await RisingEdge(dut.clk)
+        await writer
+        await bench.check_all(f"back-to-back round {round_index}")
+        assert bench.model.dropped == 44
+    dut._log.info("%d log words read during record writes, cycles to rd_ack %s",
+                  reads_checked, dict(sorted(bench.ack_counts.items())))
+    assert reads_checked >= 30
     assert bench.max_ack <= ACK_BOUND
 
 

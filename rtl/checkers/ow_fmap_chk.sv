@@ -7,6 +7,7 @@ module ow_fmap_chk
 (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  read_rst_n,
     input logic                  clear,
     input logic                  in_valid,
     input logic                  in_ready,
@@ -27,11 +28,8 @@ module ow_fmap_chk
     reset_seen <= !rst_n;
   end
 
-  // Register reads are answered within ACK_BOUND cycles. A log word waits
-  // behind the record writes, at most one a cycle for the whole log.
+  // APB wait states allowed to a failure map read
   localparam int unsigned ACK_BOUND = 8;
-  localparam int unsigned LOG_ACK_BOUND = LOG_DEPTH + ACK_BOUND;
-  localparam int unsigned WAIT_W = $clog2(LOG_ACK_BOUND + 2);
 
   // ==========================================================================
   // Result channel
@@ -49,33 +47,48 @@ module ow_fmap_chk
   // ==========================================================================
   // Register reads
   // ==========================================================================
-  logic [WAIT_W-1:0] wait_cycles;
-  logic              log_address;
+  // rd_req may stay high for one cycle after rd_ack, and that cycle is not
+  // a new request. The count runs on the block reset alone, like the register
+  // read sequencer, so a soft reset does not restart it.
+  localparam int unsigned WAIT_W = $clog2(ACK_BOUND + 2);
 
-  assign log_address = (rd_addr >= REG_LOG_BASE)
-      && (rd_addr < REG_LOG_BASE + APB_ADDR_W'(32 * LOG_DEPTH));
+  logic              ack_seen;
+  logic              waiting;
+  logic [WAIT_W-1:0] wait_cycles;
+
+  assign waiting = rd_req && !rd_ack && !ack_seen;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !rd_req || rd_ack) begin
+    if (!read_rst_n) begin
+      ack_seen    <= 1'b0;
       wait_cycles <= '0;
-    end else if (wait_cycles != '1) begin
-      wait_cycles <= wait_cycles + 1'b1;
+    end else begin
+      ack_seen <= rd_ack;
+      if (!waiting) begin
+        wait_cycles <= '0;
+      end else if (wait_cycles != WAIT_W'(ACK_BOUND + 1)) begin
+        wait_cycles <= wait_cycles + 1'b1;
+      end
     end
   end
+
+  // Every read, log words included
+  a_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      waiting |-> wait_cycles < WAIT_W'(ACK_BOUND))
+  else $error("failure map read not answered within %0d wait cycles", ACK_BOUND);
+
+  a_address_held :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) waiting |=> $stable(rd_addr))
+  else $error("read address changed while waiting");
 
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen) rd_ack |=> !rd_ack)
   else $error("rd_ack held for two cycles");
 
-  a_ack_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
-      rd_req && !log_address |-> wait_cycles < WAIT_W'(ACK_BOUND))
-  else $error("register read not answered within %0d cycles", ACK_BOUND);
-
-  a_log_ack_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
-      rd_req && log_address |-> wait_cycles < WAIT_W'(LOG_ACK_BOUND))
-  else $error("log read not answered within %0d cycles", LOG_ACK_BOUND);
+  a_ack_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) rd_ack |-> rd_req)
+  else $error("rd_ack without a request");
 
   // ==========================================================================
   // Write errors
@@ -89,6 +102,7 @@ endmodule
 bind ow_fmap ow_fmap_chk u_fmap_chk (
     .clk           (clk),
     .rst_n         (rst_n && bist_rst_n),
+    .read_rst_n    (rst_n),
     .clear         (run.run_start),
     .in_valid      (result.valid),
     .in_ready      (result.ready),

@@ -1,5 +1,5 @@
 // ============================================================================
-// ow_fmap_log.sv : logging decision and failure log RAM
+// ow_fmap_log.sv : logging decision and banked failure log
 // ============================================================================
 
 module ow_fmap_log
@@ -32,6 +32,11 @@ module ow_fmap_log
     output logic                 read_grant,
     output logic [ RECORD_W-1:0] read_record
 );
+
+  localparam int unsigned LOG_BANKS = 4;
+  localparam int unsigned BANK_SEL_W = $clog2(LOG_BANKS);
+  localparam int unsigned BANK_DEPTH = LOG_DEPTH / LOG_BANKS;
+  localparam int unsigned BANK_ADDR_W = LOG_IDX_W - BANK_SEL_W;
 
   // ==========================================================================
   // Decision
@@ -95,22 +100,50 @@ module ow_fmap_log
   assign busy = write_valid;
 
   // ==========================================================================
-  // RAM port
+  // Log banks
   // ==========================================================================
-  // Record writes own the single port. A register read takes the port only in
-  // a cycle without a write, and its data is valid in the next cycle.
-  assign read_grant = read_request && !write_valid;
+  // A read waits only for a write to its own bank. Records are written at
+  // consecutive indices, so a bank is written at most once in four cycles and
+  // a read that waits is granted in the next cycle.
+  logic [BANK_SEL_W-1:0] write_bank;
+  logic [BANK_SEL_W-1:0] read_bank;
+  logic [BANK_SEL_W-1:0] read_bank_q;
+  logic [  RECORD_W-1:0] bank_record [LOG_BANKS];
 
-  ow_ram_sp #(
-      .WIDTH(RECORD_W),
-      .DEPTH(LOG_DEPTH)
-  ) u_ram (
-      .clk  (clk),
-      .en   (write_valid || read_grant),
-      .we   (write_valid),
-      .addr (write_valid ? write_index : read_index),
-      .wdata(write_record),
-      .rdata(read_record)
-  );
+  assign write_bank = write_index[BANK_SEL_W-1:0];
+  assign read_bank  = read_index[BANK_SEL_W-1:0];
+  assign read_grant = read_request && !(write_valid && (write_bank == read_bank));
+
+  for (genvar bank = 0; bank < LOG_BANKS; bank++) begin : g_bank
+    logic                   bank_write;
+    logic                   bank_read;
+    logic [BANK_ADDR_W-1:0] bank_addr;
+
+    assign bank_write = write_valid && (write_bank == BANK_SEL_W'(bank));
+    assign bank_read = read_grant && (read_bank == BANK_SEL_W'(bank));
+    assign bank_addr  = bank_write ? write_index[LOG_IDX_W-1:BANK_SEL_W]
+                                   : read_index[LOG_IDX_W-1:BANK_SEL_W];
+
+    ow_ram_sp #(
+        .WIDTH(RECORD_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .clk  (clk),
+        .en   (bank_write || bank_read),
+        .we   (bank_write),
+        .addr (bank_addr),
+        .wdata(write_record),
+        .rdata(bank_record[bank])
+    );
+  end
+
+  // Output select follows the bank output registers
+  always_ff @(posedge clk) begin
+    if (read_grant) begin
+      read_bank_q <= read_bank;
+    end
+  end
+
+  assign read_record = bank_record[read_bank_q];
 
 endmodule
