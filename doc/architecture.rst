@@ -62,7 +62,7 @@ ow_fork        Eager fork, each branch takes the token on its own
 ow_join        Join, output valid when every input is valid
 ow_fifo        Flop FIFO with occupancy
 ow_ram_1r1w    1R1W RAM wrapper, fakeregfile_128x64 tiles above 4,096 bits
-ow_ram_sp      Single-port RAM wrapper, fakeram7_256x256 for the log
+ow_ram_sp      Single-port RAM wrapper, fakeram7_64x256 or fakeram7_256x256
 =============  =============================================================
 
 The reference shows that a buffer on flip-flops needs two slots to hold the
@@ -152,7 +152,11 @@ and beat masks and the lane qualifier in pipelined XOR and OR trees.
 ow_fmap processes one compare result a cycle in return order and never
 stalls. Lane, row and column storms are summarized in the record of the read
 that crosses the threshold, so no read needs more than one record and nothing
-is written twice in a cycle. A beat counts toward a lane storm only when at
+is written twice in a cycle. The log is four banks of 64 records, one
+fakeram7_64x256 each, selected by the low two bits of the record index.
+Records are written in index order, so a bank is written at most every fourth
+cycle and a register read of a record finds its bank free within a cycle. A
+beat counts toward a lane storm only when at
 most two lanes fail in it, so a row fault does not mask every lane. The row
 table is a 16-entry CAM on the row key. Back-to-back reads of one lane, row or
 column are forwarded in the pipeline, so the result equals processing one read

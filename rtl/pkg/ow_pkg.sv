@@ -297,7 +297,7 @@ package ow_pkg;
   } compare_t;
 
   // ==========================================================================
-  // Failure log record (one fakeram7_256x256 word)
+  // Failure log record, one word of a log bank
   // ==========================================================================
   localparam int unsigned LOG_DEPTH  = 256;
   localparam int unsigned LOG_IDX_W  = $clog2(LOG_DEPTH);
