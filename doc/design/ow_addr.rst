@@ -75,13 +75,17 @@ Test              Scope
 reset_map         the reset map of the specification: 150 steps encoded under
                   backpressure, decoded returns, 50 firewall cycles
 random_maps       the same for 8 random maps that pass the map check
-reset_mid_stream  reset with steps buffered, a step in the first cycle after
+reset_mid_stream  reset with steps buffered, a step and a return in the
+                  first cycle after it
 ================  ===========================================================
 
 The round trip feeds every encoded step address back as a read return and
 checks that the decoded physical address equals the step's own and that the
 other fields are unchanged.
 
-The bound checker ``ow_addr_chk`` asserts persistency on both step channels,
-that ``ret_in.ready`` stays high, that a decoded return follows its input by
-exactly one cycle, and that compare never stalls a decoded return.
+The bound checker ``ow_addr_chk`` asserts persistency on both step channels.
+Under a map with distinct selects it decodes every step address with its own
+decoder and requires the step's physical address back, with every AXI bit
+that no select names at zero. It requires each read return to come out one
+cycle later, decoded under the map of its own cycle and with the other
+fields unchanged, and compare never to stall a decoded return.

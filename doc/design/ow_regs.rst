@@ -58,16 +58,40 @@ fmap_ctl        modp.  ow_fmap_ctl_if.regs   read forwarding and events
 2.1 Local registers
 -------------------
 
-Local reads are captured into a register in the setup phase and returned in
-the access phase with ``pready`` high, so a register read takes no wait state
-and ``prdata`` comes from a flop. Writes take effect at the clock edge that
-ends the access phase, so a read whose setup phase follows a write returns
-the new value. The access checks of the specification are made in the access
-phase against the current ``STATUS.BUSY`` and ``STATUS.SRST_BUSY``. An access
-with ``pslverr`` writes nothing and reads as zero.
+The address and data of an access are decoded in its setup phase, which APB
+holds stable into the access phase. The decode is registered at the end of
+the setup phase, so ``prdata`` and ``pslverr`` are driven from flops in the
+access phase, and a local register completes there with ``pready`` high and
+no wait state. The registered decode holds the read data, the failure map
+select, the address and value errors of the table below, and three flags for
+the checks that depend on run status (a locked register, a START write and a
+MAP write). Those checks are made in the access phase against the current
+status, because the status can change between the two phases.
 
-An access whose setup phase fell in a cycle of block reset finds no captured
-data, and is given one wait state in which the data is captured. A transfer
+The access errors are decided as listed in the table below.
+
+=================================  ========================  ================
+Case                               Decided from              Phase
+=================================  ========================  ================
+Address not in the map             ``paddr``                 setup
+Write to a read-only register      ``paddr``                 setup
+MODE 3, port weight 0 or above 4   ``paddr``, ``pwdata``     setup
+Locked register while busy         ``STATUS.BUSY``           access
+START while busy or soft reset     ``STATUS.BUSY``,          access
+                                   ``STATUS.SRST_BUSY``
+START while STATE is fatal         ``seq_ctl.state``         access
+START while MODE is not offline    MODE                      access
+MAP while an active window valid   ``cfg.windows``           access
+=================================  ========================  ================
+
+Writes take effect at the clock edge that ends the access phase, so a read
+whose setup phase follows a write returns the new value. An access with
+``pslverr`` writes nothing and reads as zero. Busy here includes a START or
+SOFT_RESET pulse still in flight, because the unit's own flag follows one
+cycle after the pulse.
+
+An access whose setup phase fell in a cycle of block reset finds no decode,
+and is given one wait state in which the decode is registered. A transfer
 that starts in the first cycle after reset has no wait state.
 
 2.2 Failure map reads
@@ -92,7 +116,7 @@ Access                                 Response
 Address with bits [1:0] not zero       ``pslverr``, not forwarded
 Read of CTRL or WINDOW_COMMIT          zero, no error
 Read of a gap inside 0x200 to 0x6FC    forwarded to the failure map
-Write with START and SOFT_RESET, idle  soft reset, START dropped
+START and SOFT_RESET, START allowed    soft reset, START dropped
 Write with ABORT while not busy        no pulse
 =====================================  ====================================
 
@@ -105,14 +129,15 @@ access phase of the CTRL write. The commands are listed in the table below.
 ==========  ==================================================================
 Command     Action
 ==========  ==================================================================
-START       refused with ``pslverr`` while busy, while a soft reset waits, or
-            while an earlier START or SOFT_RESET pulse is in flight. Otherwise
+START       refused with ``pslverr`` in the cases of section 2.1. Otherwise
             ``seq_ctl.start`` if the map check passes, or STATUS.ERROR = MAP
             and IRQ MAP_ERROR if it fails
 ABORT       ``seq_ctl.abort`` while ``seq_ctl.busy`` is set
 SOFT_RESET  ``share_ctl.soft_reset`` and ``bist_rst_n`` low, together, for one
             cycle. Clears a map error. A START or ABORT of the same write is
-            dropped, because the sequencer is in reset when it would arrive
+            dropped, because the sequencer is in reset when it would arrive.
+            A write that also sets START is refused as a whole in the cases
+            where START alone is refused
 CLASSIFY    ``fmap_ctl.classify``
 ==========  ==================================================================
 
@@ -121,8 +146,11 @@ cycle of block reset, and the units that take it reset at the edge that ends
 the pulse.
 
 A map error is shown in STATUS.ERROR with ERROR_INDEX zero until the next
-accepted START or a soft reset, and otherwise STATUS.ERROR and ERROR_INDEX
-come from the sequencer.
+accepted START, a soft reset or a later error of the sequencer, and
+otherwise STATUS.ERROR and ERROR_INDEX come from the sequencer. STATUS.ERROR
+therefore always shows the latest error. A fatal error after a refused START
+(for example a stray response) replaces MAP in the cycle of
+``seq_ctl.ev_fatal``, the same cycle in which STATE first reads fatal.
 
 4 Map check
 ===========
@@ -139,7 +167,7 @@ register stage is never seen by software.
 
 The program store holds 64 instructions of 64 bits in flops, written as two
 32-bit halves (PROG\ *i*\ _LO, PROG\ *i*\ _HI). Its contents are not reset.
-The APB read port is combinational into the setup-phase capture. The
+The APB read port is combinational into the setup-phase decode register. The
 sequencer's read port registers the word addressed by ``prog.rd_addr``, and
 the word appears one cycle later.
 
@@ -162,8 +190,9 @@ STATE, BUSY      ``seq_ctl.state``, ``seq_ctl.busy``
 SRST_BUSY        ``share_ctl.soft_reset_busy``
 LOG_FULL         ``fmap_ctl.log_full``
 BITMAP_OVERFLOW  ``fmap_ctl.bitmap_overflow``
-ERROR            MAP after a refused START, otherwise ``seq_ctl.error``
-ERROR_INDEX      zero after a refused START, otherwise ``seq_ctl.error_index``
+ERROR            MAP after a refused START until a later error, otherwise
+                 ``seq_ctl.error``
+ERROR_INDEX      zero while ERROR shows MAP, otherwise ``seq_ctl.error_index``
 DRAIN_BUSY       ``share_ctl.drain_busy``
 CLASSIFY_BUSY    ``fmap_ctl.classify_busy``
 ===============  ==========================================================
@@ -190,14 +219,13 @@ FATAL is taken from the sequencer only, because a stray or outside response
 raises it through the sequencer's move to the fatal state. The share unit's
 own ``ev_stray`` and ``ev_outside`` are not used.
 
-7 Limitations
-=============
+7 Map check and the failure map
+===============================
 
-The specification has START clear the failure log, the failure map's
-counters and the storm state before the map check. In this design the clear
-is carried by the sequencer's ``run_start``, which a refused START never
-reaches, so a START refused by the map check leaves the failure map as it
-was.
+START clears the failure log, the failure map's counters and the storm state
+through the sequencer's ``run_start``. A START refused by the map check never
+reaches the sequencer, so it leaves the failure map as it was, as the
+specification requires (section 7.2).
 
 8 Tests
 =======
@@ -223,6 +251,10 @@ test_locked_while_busy           every locked register in STATE 1, 2, 3 and 8
 test_map_check                   each map rule refuses START, legal maps at the
                                  limits pass, error cleared by START and by
                                  soft reset
+test_error_latest                a fatal error after a refused START reads as
+                                 STATUS 0x707
+test_registered_response         ``prdata`` and ``pslverr`` hold while
+                                 ``paddr`` moves in the access phase
 test_program_store               64 words over APB and over the program port
 test_window_commit               no shadow leak, all four windows at one edge
                                  with one pulse, while busy
@@ -234,7 +266,33 @@ test_irq                         every event, W1C, level against a model, event
 test_reset_mid_traffic           block reset during a held failure map read
 ===============================  =============================================
 
-The bound checker ``ow_regs_chk`` asserts that ``pready`` and ``irq`` are low
-in reset, that ``pslverr`` comes only with ``pready``, that every command and
-commit is one cycle long, that the active windows change only with a commit,
-and that a failure map read is persistent and answered within 8 cycles.
+Note that test_registered_response moves ``paddr`` inside an access phase,
+which APB does not allow. It is a probe of the registered outputs and not a
+case the block must handle.
+
+The bound checker ``ow_regs_chk`` holds the assertions in the table below.
+
+========================  ====================================================
+Assertion                 Check
+========================  ====================================================
+a_no_wait_local           a local access whose setup phase was out of reset
+                          completes in its first access cycle
+a_fmap_write_refused      a write to the failure map set gets ``pslverr``
+a_start_refused           START gets ``pslverr`` while busy, during a soft
+                          reset, in the fatal state or outside offline mode
+a_map_refused             MAP gets ``pslverr`` while an active window is valid
+a_refused_no_effect       an access with ``pslverr`` changes no locked field
+                          and sends no command
+a_locked_stable           locked configuration stable while busy
+a_map_stable              the map stable while an active window is valid
+a_start_allowed           a START pulse only from an idle, offline, non-fatal
+                          state under a map that passes the checker's own map
+                          check
+a_irq_set                 every unit event sets its IRQ_STATUS bit
+a_fmap_request            a failure map request only for a read in the set,
+                          with its own address
+u_fmap_read               request persistent and answered within 8 cycles
+a_*_pulse                 every command and commit is one cycle long
+a_windows_on_commit       active windows change only with a commit
+a_soft_reset_one_cycle    the soft reset lasts one cycle
+========================  ====================================================

@@ -24,7 +24,7 @@ ow_seq_fetch      Instruction fetch, checks, loop control, pass register
 ow_seq_loop       Loop stack of four levels
 ow_seq_emit       Step register, element walk control, hammer and pause
 ow_seq_walk       Five-field address walker
-ow_seq_pkg        Pass descriptor type and the drain margin
+ow_seq_pkg        Pass descriptor type and the drain window
 ================  ==========================================================
 
 The ports are fixed by the top level and are listed in the table below.
@@ -123,8 +123,10 @@ cycles.
 
 The first step of an element pass carries ``fence`` when the element has a
 write, when the last pass that emitted steps had a write, or when a PAUSE ran
-since that pass. A hammer pass counts as a pass without writes, and a HAMMER
-with a pair count of 0 emits nothing and leaves the fence state alone. Every
+since that pass. A hammer pass counts as a pass without writes. Two of these
+rules are choices of this design and go beyond the specification: the fence
+after a PAUSE, and a HAMMER with a pair count of 0, which emits nothing and
+leaves the fence state alone. Every
 pass boundary of the specification starts a new descriptor, including a loop
 iteration and a diagnostic repeat, so the rule is applied at each of them.
 The fence state is cleared by START.
@@ -190,12 +192,46 @@ after every earlier step has been taken, and hold until the next START.
 3.2 Drain detection
 -------------------
 
-The engine counts as drained when ``issue_idle`` has been high, and
-``cmp_busy`` and ``fmap_busy`` low, for 8 cycles in a row in which no step was
-presented. The idle flags do not show a step held in the address map's
-buffer or a read return in its decoder register, and the margin covers both.
-It assumes that issue drops ``issue_idle`` within 6 cycles of taking a step
-from the address map. STOPPING, ABORTING and PAUSE use the same detection.
+The engine counts as drained in a cycle in which ``issue_idle`` is high,
+``cmp_busy`` and ``fmap_busy`` are low, no step is presented and no step was
+taken in the two cycles before. STOPPING, ABORTING and PAUSE use the same
+test. The two-cycle window follows from the latency of the stages between
+the sequencer and issue, listed in the table below for a step taken by the
+address map in cycle *t*.
+
+=====  ==============================================================
+Cycle  Where the step is
+=====  ==============================================================
+t      accepted by the address map buffer (``ow_eb``)
+t+1    valid at the address map output, taken by the issue buffer when
+       its registered ``in_ready`` is high
+t+2    ``head_valid`` high in issue
+t+3    ``issue_idle`` low, because it is ``drained && !head_valid``
+       registered one cycle late
+=====  ==============================================================
+
+When the issue buffer cannot take the step in cycle *t*\ +1, its skid slot is
+full, so ``head_valid`` is already high and ``issue_idle`` is low by cycle
+*t*\ +2. Conversely, ``issue_idle`` high in cycle *c* means that the issue
+buffer was empty in cycle *c*\ -1, which needs the address map output to
+have been empty in cycle *c*\ -2. A step can then only be in either buffer
+in cycle *c* if it was taken in cycle *c*\ -2 or *c*\ -1, and those are
+the cycles that the window covers.
+
+A read return leaves issue in the cycle in which its ID is given back, and
+the free list shows the ID one cycle later. ``issue_idle`` is one further
+cycle late, while the return sits in the address map's decoder register in
+the cycle after it leaves issue, where compare already counts it in
+``cmp_busy``. Compare holds ``cmp_busy`` until its result is taken by the
+failure map, whose input register sets ``fmap_busy``. No cycle is therefore
+left uncovered between issue, the decoder, compare and the failure map.
+
+The argument depends on the address map buffer and the issue input buffer
+being ``ow_eb`` stages and on ``issue_idle`` being registered once. A change
+to either unit must keep the window of ``STEP_HIDDEN_CYCLES`` in
+``ow_seq_pkg`` in step. An ``addr_busy`` flag from the address map in
+``ow_run_if`` would remove the address map from the argument, but the issue
+stages would still need the same window.
 
 3.3 Abort and fatal errors
 --------------------------
@@ -220,10 +256,14 @@ Code  Check
       first row and last row at or below its last row
 ====  =====================================================================
 
-A LOOP fails with code 3 when its count is 0, its last index is not above its
-own, four levels are already open, or an open loop ends before its last
-index. An opcode above 4 fails with code 1. Running past index 63 fails with
-code 1 at index 63. HAMMER and PAUSE have no checks. In diagnostic mode an
+A HAMMER is checked in the same way. It fails with code 4 when its rank,
+bank group or bank is above the geometry or either row is above the last
+row, and in online and diagnostic mode with code 5 when no valid window has
+its rank and holds both rows. A HAMMER with a pair count of 0 is checked
+too. A LOOP fails with code 3 when its count is 0, its last index is not
+above its own, four levels are already open, or an open loop ends before its
+last index. An opcode above 4 fails with code 1. Running past index 63 fails
+with code 1 at index 63. PAUSE has no checks. In diagnostic mode an
 instruction at DIAG that is not an ELEMENT fails with code 1 at DIAG, and the
 element is checked again at each repeat.
 
@@ -240,8 +280,8 @@ The tests are listed in the table below and run under ``make test``.
 =============================  =================================================
 Test                           Scope
 =============================  =================================================
-walk_every_order               three fast axes, both orders, all fields varying,
-                               one-address range
+walk_every_order               fast axis codes 0 to 3, both orders, all fields
+                               varying, one-address range
 walk_random_ranges             random ranges, orders, backgrounds and op lists
 walk_full_small_geometry       whole range of a small geometry
 loops_nested                   two to four levels, shared last index, 2,100
@@ -249,10 +289,14 @@ loops_nested                   two to four levels, shared last index, 2,100
 fence_and_row_order            fence and row order across reads, writes, hammer
                                and pause
 hammer_and_pause               hammer rows, pause held by a busy issue
-program_errors                 every code 1 to 5 and its index
+program_errors                 every code 1 to 5 and its index, hammer range
+                               and window checks
 abort_mid_element              abort under backpressure, then a new run
 offline_start_waits_for_drain  WAIT_DRAIN until ``mission_drained``
 stopping_waits_for_idle        STOPPING held by issue, compare and failure map
+drain_follows_issue            ``issue_idle`` low only three cycles after each
+                               step, DONE two cycles after issue goes idle,
+                               PAUSE counted from the last op
 fatal_stops_at_once            fatal in mid-run, START ignored after it
 diagnostic_loop                repeats and iterations, opcode and window errors
 step_rate                      one step a cycle in a pass, at most two cycles
@@ -264,8 +308,39 @@ random_programs                25 random programs with loops, hammer, pause and
                                an occasional broken instruction
 =============================  =================================================
 
-The bound checker ``ow_seq_chk`` asserts persistency of the step channel and
-of the pass register (outside the START that flushes it), that a new step
-appears only in ACTIVE, that busy, run_active and halt follow the state, that
-every event enters its state, that FATAL holds, that a presented step clears
-the drain detection, and the form of hammer steps.
+The step comparison covers the ops up to ``op_count``. The specification
+defines the ops of an element but not the step fields, so ops past the count
+being zero is a rule of this design. It is checked by ``a_step_element`` and
+not by the model comparison.
+
+The two-cycle bound of drain_follows_issue comes from section 3.2 and not
+from the specification, which gives no drain latency.
+
+The bound checker ``ow_seq_chk`` holds the assertions in the table below.
+
+===================  ======================================================
+Assertion            Check
+===================  ======================================================
+u_step, u_pass       persistency of the step channel and of the pass
+                     register, outside the START that flushes it
+a_step_only_active   a new step appears only in ACTIVE
+a_step_ops           op count 1 to 6
+a_hammer_step        hammer steps are single fenced reads of column 0
+a_step_instruction   every step carries the index and iteration of the
+                     pass taken for it
+a_step_element       op count, ops, background, row order and a walk
+                     address inside the range of the element
+a_step_hammer        hammer steps on the rank, bank group, bank and rows of
+                     their instruction
+a_pass_fence         the first step of a pass carries fence when it or the
+                     pass before it writes
+a_state_move         STATE moves only along the exits of section 3.1 or to
+                     FATAL
+a_state_start,       WAIT_DRAIN entered only after START, ABORTING only
+a_state_abort,       after ABORT and FATAL only after a fatal error
+a_state_fatal
+a_ev_*               every event enters its state
+a_fatal_sticky       FATAL holds until reset
+a_abort_idle         ABORT while not busy changes nothing
+a_config_stable      mode, DIAG, geometry and ranges stable while busy
+===================  ======================================================

@@ -5,7 +5,9 @@
 
 Sections used: 5.1 (physical address), 6.1 (instructions), 6.2 (element
 walk), 6.3 (loops), 6.4 (hammer and pause), 6.5 (program errors), 6.6
-(diagnostic mode), 4.4 (error codes) and 10.1 (pass boundaries).
+(diagnostic mode), 4.4 (error codes) and 10.1 (pass boundaries). The fence
+after a PAUSE and the empty HAMMER are design rules, marked where they are
+applied.
 """
 
 import itertools
@@ -22,6 +24,7 @@ NESTING = {
     1: ("row", "col", "bg", "ba", "rank"),
     2: ("bg", "ba", "col", "row", "rank"),
 }
+NESTING[3] = NESTING[0]
 
 OPC_END, OPC_ELEMENT, OPC_LOOP, OPC_HAMMER, OPC_PAUSE = range(5)
 MODE_OFFLINE, MODE_ONLINE, MODE_DIAG = range(3)
@@ -159,8 +162,42 @@ def _element_error(cfg, fields):
     return ERR_NONE
 
 
+def _hammer_error(cfg, word):
+    fields = _decode_hammer(word)
+    for name in ("rank", "bg", "ba"):
+        if fields[name] > cfg.geometry[name]:
+            return ERR_RANGE
+    rows = (fields["row_a"], fields["row_b"])
+    if any(row > cfg.geometry["row"] for row in rows):
+        return ERR_RANGE
+    if cfg.mode in (MODE_ONLINE, MODE_DIAG):
+        inside = any(
+            valid and rank == fields["rank"] and
+            all(row_first <= row <= row_last for row in rows)
+            for valid, rank, row_first, row_last in cfg.windows)
+        if not inside:
+            return ERR_WINDOW
+    return ERR_NONE
+
+
+def _decode_hammer(word):
+    return {
+        "row_a": word & 0x1FFFF,
+        "row_b": (word >> 17) & 0x1FFFF,
+        "ba": (word >> 34) & 3,
+        "bg": (word >> 36) & 3,
+        "rank": (word >> 38) & 3,
+        "pairs": (word >> 40) & 0xFFFFF,
+    }
+
+
 class _Passes:
-    """Fence state across pass boundaries (section 10.1)."""
+    """Fence state across pass boundaries (section 10.1).
+
+    Two rules here are design rules of the sequencer, not of the
+    specification: the first step after a PAUSE carries fence, and a HAMMER
+    with pair count 0 leaves the fence state as it was.
+    """
 
     def __init__(self):
         self.steps = []
@@ -191,12 +228,10 @@ class _Passes:
         self.after_pause = False
 
     def hammer(self, index, iteration, word):
-        row_a = word & 0x1FFFF
-        row_b = (word >> 17) & 0x1FFFF
-        ba = (word >> 34) & 3
-        bg = (word >> 36) & 3
-        rank = (word >> 38) & 3
-        pairs = (word >> 40) & 0xFFFFF
+        fields = _decode_hammer(word)
+        row_a, row_b = fields["row_a"], fields["row_b"]
+        ba, bg, rank = fields["ba"], fields["bg"], fields["rank"]
+        pairs = fields["pairs"]
         for _ in range(pairs):
             for row in (row_a, row_b):
                 self.steps.append({
@@ -209,11 +244,13 @@ class _Passes:
                     "fence": 1,
                     "row_order": 0,
                 })
+        # Design rule: an empty hammer is not a pass for the fence state
         if pairs:
             self.previous_write = False
             self.after_pause = False
 
     def pause(self):
+        # Design rule: the next step after a pause carries fence
         self.previous_write = False
         self.after_pause = True
 
@@ -264,6 +301,9 @@ def run_program(program, cfg, diag_repeats=4, max_instructions=100000):
                 return Outcome(passes.steps, error, pc)
             passes.element(cfg, pc, iteration, fields)
         elif opcode == OPC_HAMMER:
+            error = _hammer_error(cfg, word)
+            if error:
+                return Outcome(passes.steps, error, pc)
             passes.hammer(pc, iteration, word)
         elif opcode == OPC_PAUSE:
             passes.pause()

@@ -197,7 +197,8 @@ async def random_maps(dut):
 
 @cocotb.test()
 async def reset_mid_stream(dut):
-    """Block reset with steps in the buffer: no step comes out after it."""
+    """Block reset with steps buffered and a return in flight, then a step and
+    a return in the first cycle after the reset: only those come out."""
     rng = random.Random(103)
     await bench_up(dut, RESET_MAP)
     dut.step_out_ready.value = 0
@@ -212,24 +213,35 @@ async def reset_mid_stream(dut):
     await ReadOnly()
     assert int(dut.step_out_valid.value) == 0
     assert int(dut.ret_out_valid.value) == 0
+
+    # First cycle after the reset
     await FallingEdge(dut.clk)
-    dut.ret_in_valid.value = 0
     dut.rst_n.value = 1
     dut.step_out_ready.value = 1
-    for _ in range(5):
-        await FallingEdge(dut.clk)
-        await ReadOnly()
-        assert int(dut.step_out_valid.value) == 0
-        assert int(dut.ret_out_valid.value) == 0
-    # First cycle after reset accepts a step
-    await FallingEdge(dut.clk)
-    dut.step_in_valid.value = 1
     step = rng.getrandbits(STEP_W)
+    dut.step_in_valid.value = 1
     dut.step_in.value = step
+    phys = rng.getrandbits(PHYS_W)
+    addr = encode(RESET_MAP, phys)
+    rest = rng.getrandbits(PASS_W)
+    dut.ret_in_valid.value = 1
+    dut.ret_in.value = (addr << PASS_W) | rest
     await ReadOnly()
-    assert int(dut.step_in_ready.value) == 1
+    assert int(dut.step_in_ready.value) == 1, "step refused in the first cycle"
+    assert int(dut.ret_in_ready.value) == 1, "return refused in the first cycle"
+    assert int(dut.step_out_valid.value) == 0
+    assert int(dut.ret_out_valid.value) == 0
+
     await FallingEdge(dut.clk)
     dut.step_in_valid.value = 0
+    dut.ret_in_valid.value = 0
     await ReadOnly()
     assert int(dut.step_out_valid.value) == 1
     assert int(dut.step_out.value) == expected_step(RESET_MAP, step)
+    assert int(dut.ret_out_valid.value) == 1
+    assert int(dut.ret_out.value) == (phys << PASS_W) | rest
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.step_out_valid.value) == 0, "a step from before the reset"
+        assert int(dut.ret_out_valid.value) == 0

@@ -335,3 +335,108 @@ async def test_ram_sp(dut):
     random.seed(28)
     await ram_sp(dut, "sp256", 256, 256, 1500)
     await ram_sp(dut, "spflop", 32, 16, 400)
+
+
+# -----------------------------------------------------------------------------
+# Reset under traffic
+# -----------------------------------------------------------------------------
+async def reset_one_cycle(dut):
+    # rst_n is low for exactly one rising edge
+    await next_cycle(dut)
+    dut.rst_n.value = 0
+    await next_cycle(dut)
+    dut.rst_n.value = 1
+
+
+async def queue_reset(dut, prefix, depth, count_check=None):
+    stream = StreamTest(dut, prefix, 0.9, 0.3)
+    await stream.run(60, count_check=count_check)
+    stream.valid_rate, stream.ready_rate = 1.0, 0.0
+    held = await stream.run(depth + 2, count_check=count_check)
+    assert held == depth, f"{prefix}: {held} of {depth} slots filled before the reset"
+
+    # The offer stays valid through the reset, with the output ready
+    stream.port("out_ready").value = 1
+    await reset_one_cycle(dut)
+
+    # First cycle after the reset: empty, and a new token is taken
+    token = random.getrandbits(16)
+    stream.port("in_valid").value = 1
+    stream.port("in_data").value = token
+    await FallingEdge(dut.clk)
+    assert int(stream.port("out_valid").value) == 0, f"{prefix}: token kept through reset"
+    assert int(stream.port("in_ready").value) == 1, f"{prefix}: not ready after reset"
+    if count_check is not None:
+        assert int(stream.port("count").value) == 0, f"{prefix}: count kept through reset"
+
+    fresh = StreamTest(dut, prefix, 0.6, 0.6)
+    fresh.sent = [token]
+    fresh.occupancy = 1
+    await fresh.run(300, count_check=count_check)
+    await fresh.drain()
+    fresh.check()
+
+
+@cocotb.test()
+async def test_eb_reset(dut):
+    """Elastic buffer: reset while full and offered, token in the first cycle after it"""
+    await start(dut)
+    random.seed(29)
+    await queue_reset(dut, "eb", 2)
+
+
+@cocotb.test()
+async def test_fifo_reset(dut):
+    """FIFO: reset while full and offered, token in the first cycle after it"""
+    await start(dut)
+    random.seed(30)
+    await queue_reset(dut, "fifo", 5, count_check=5)
+    await queue_reset(dut, "fifo1", 1, count_check=1)
+
+
+@cocotb.test()
+async def test_fork_reset(dut):
+    """Fork: a token taken by one branch before a reset is forgotten after it"""
+    await start(dut)
+    random.seed(31)
+    await next_cycle(dut)
+    dut.fork_in_valid.value = 1
+    dut.fork_out_ready.value = 0b001
+    await FallingEdge(dut.clk)
+    assert int(dut.fork_out_valid.value) == 0b111
+    await next_cycle(dut)
+    dut.fork_out_ready.value = 0
+    await FallingEdge(dut.clk)
+    assert int(dut.fork_out_valid.value) == 0b110, "branch 0 did not take the token"
+
+    await reset_one_cycle(dut)
+    await FallingEdge(dut.clk)
+    assert int(dut.fork_out_valid.value) == 0b111, "branch state kept through reset"
+    assert int(dut.fork_in_ready.value) == 0
+
+    # Random traffic from the first cycle after the reset
+    holding = True
+    has = [False, False, False]
+    tokens = 0
+    for cycle in range(600):
+        if cycle:
+            await next_cycle(dut)
+            if not holding and random.random() < 0.7:
+                holding = True
+                has = [False, False, False]
+        dut.fork_in_valid.value = int(holding)
+        ready = [int(random.random() < 0.5) for _ in range(3)]
+        dut.fork_out_ready.value = sum(r << i for i, r in enumerate(ready))
+        await FallingEdge(dut.clk)
+        valid = int(dut.fork_out_valid.value)
+        for branch in range(3):
+            branch_valid = valid >> branch & 1
+            assert branch_valid == int(holding and not has[branch]), \
+                f"branch {branch} valid {branch_valid} in cycle {cycle}"
+            if branch_valid and ready[branch]:
+                has[branch] = True
+        if holding and int(dut.fork_in_ready.value):
+            assert all(has)
+            tokens += 1
+            holding = False
+    assert tokens > 50

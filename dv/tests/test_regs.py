@@ -47,6 +47,10 @@ IRQ_DONE, IRQ_PROG_ERROR, IRQ_FATAL, IRQ_LOG_FULL = 0, 1, 2, 3
 IRQ_VIOLATION, IRQ_MAP_ERROR, IRQ_BITMAP_OVF, IRQ_WRITE_ERROR = 4, 5, 6, 7
 
 ERROR_MAP = 6
+ERROR_STRAY = 7
+
+MODE_OFFLINE, MODE_ONLINE, MODE_DIAG = 0, 1, 2
+STATE_FATAL = 7
 
 BLOCK_ID = 0x4F574D42
 
@@ -496,7 +500,43 @@ async def test_pslverr(dut):
     assert sum(bench.since(mark, "classify")) == 0
     dut.share_soft_reset_busy.value = 0
 
-    # The same commands pass once idle
+    # START in online and diagnostic mode
+    for mode in (MODE_ONLINE, MODE_DIAG):
+        await bench.write(MODE, mode)
+        mark = bench.mark()
+        await bench.write(CTRL, START, error=True)
+        await bench.write(CTRL, START | SOFT_RESET, error=True)
+        await bench.wait(2)
+        assert sum(bench.since(mark, "start")) == 0, f"START passed in mode {mode}"
+        assert sum(bench.since(mark, "soft_reset")) == 0, f"refused write reset in mode {mode}"
+
+    # START while STATE is fatal, also when offline and not busy
+    await bench.write(MODE, MODE_OFFLINE)
+    dut.seq_state.value = STATE_FATAL
+    mark = bench.mark()
+    await bench.write(CTRL, START, error=True)
+    await bench.wait(2)
+    assert sum(bench.since(mark, "start")) == 0, "START passed while fatal"
+    await bench.write(CTRL, ABORT)
+    dut.seq_state.value = 4
+
+    # MAP while a window of the active set is valid, shadow windows do not count
+    words = map_words(RESET_SELECTS)
+    await bench.write(WINDOW_BASE + 16 * 2, 1 | 2 << 4)
+    await bench.write(MAP_BASE + 4, words[1] ^ 0x01)
+    assert await bench.read(MAP_BASE + 4) == words[1] ^ 0x01
+    await bench.write(MAP_BASE + 4, words[1])
+    await bench.write(WINDOW_COMMIT, 0)
+    for n in range(8):
+        await bench.write(MAP_BASE + 4 * n, words[n] ^ 0x01, error=True)
+        assert await bench.read(MAP_BASE + 4 * n) == words[n], f"MAP{n} written"
+    await bench.write(WINDOW_BASE + 16 * 2, 0)
+    await bench.write(WINDOW_COMMIT, 0)
+    await bench.write(MAP_BASE + 4, words[1] ^ 0x01)
+    assert await bench.read(MAP_BASE + 4) == words[1] ^ 0x01
+    await bench.write(MAP_BASE + 4, words[1])
+
+    # The same commands pass once idle and offline
     mark = bench.mark()
     await bench.write(CTRL, START)
     await bench.wait(2)
@@ -540,6 +580,7 @@ async def test_locked_while_busy(dut):
 async def test_map_check(dut):
     """START is refused with ERROR=MAP and IRQ MAP_ERROR for each rule"""
     bench = await new_bench(dut)
+    await bench.write(MODE, MODE_OFFLINE)
     await bench.write(IRQ_ENABLE, 1 << IRQ_MAP_ERROR)
 
     def broken(kind):
@@ -601,6 +642,60 @@ async def test_map_check(dut):
     assert (await bench.read(STATUS) >> 8) & 0xF == ERROR_MAP
     await bench.write(CTRL, SOFT_RESET)
     assert (await bench.read(STATUS) >> 8) & 0xF == 0
+
+
+@cocotb.test()
+async def test_error_latest(dut):
+    """STATUS.ERROR shows a fatal error that follows a refused START"""
+    bench = await new_bench(dut)
+    await bench.write(MODE, MODE_OFFLINE)
+    selects = list(RESET_SELECTS)
+    selects[1] = selects[20]
+    for n, word in enumerate(map_words(selects)):
+        await bench.write(MAP_BASE + 4 * n, word)
+    await bench.write(CTRL, START)
+    assert await bench.read(STATUS) == ERROR_MAP << 8
+
+    # A stray response makes the sequencer fatal
+    await FallingEdge(dut.clk)
+    dut.seq_state.value = STATE_FATAL
+    dut.seq_error.value = ERROR_STRAY
+    dut.seq_ev_fatal.value = 1
+    statuses = []
+    task = cocotb.start_soon(bench.read(STATUS))
+    await FallingEdge(dut.clk)
+    dut.seq_ev_fatal.value = 0
+    statuses.append(await task)
+    statuses.append(await bench.read(STATUS))
+    assert all(status == STATE_FATAL | ERROR_STRAY << 8 for status in statuses), \
+        " ".join(f"0x{status:x}" for status in statuses)
+
+
+@cocotb.test()
+async def test_registered_response(dut):
+    """prdata and pslverr hold while paddr moves in the access phase"""
+    bench = await new_bench(dut)
+    await bench.write(SEED_LO, 0x600DF00D)
+    for first, second in [(ID, 0x01C), (0x01C, ID), (SEED_LO, SEED_HI), (ID, 0x0C0)]:
+        await FallingEdge(dut.clk)
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = 0
+        dut.paddr.value = first
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+        await Timer(100, unit="ps")
+        assert int(dut.pready.value) == 1
+        data, error = int(dut.prdata.value), int(dut.pslverr.value)
+        dut.paddr.value = second
+        await Timer(200, unit="ps")
+        assert int(dut.prdata.value) == data, f"0x{first:03x}: prdata follows paddr"
+        assert int(dut.pslverr.value) == error, f"0x{first:03x}: pslverr follows paddr"
+        dut.paddr.value = first
+        await FallingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+    assert await bench.read(SEED_LO) == 0x600DF00D
 
 
 @cocotb.test()
@@ -744,6 +839,7 @@ async def test_commands(dut):
     dut.seq_state.value = 0
 
     # START pulse
+    await bench.write(MODE, MODE_OFFLINE)
     mark = bench.mark()
     await bench.write(CTRL, START)
     await bench.wait(2)
@@ -830,6 +926,7 @@ async def test_reset_mid_traffic(dut):
     bench = await new_bench(dut)
     bench.fmap_delay = (50, 50)
     await bench.write(SEED_LO, 0xABCD)
+    await FallingEdge(dut.clk)
     dut.psel.value = 1
     dut.paddr.value = 0x0C0
     dut.pwrite.value = 0

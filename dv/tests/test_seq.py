@@ -21,6 +21,10 @@ GEOMETRY_FULL = {"col": 127, "row": 0x1FFFF, "ba": 3, "bg": 3, "rank": 3}
 ZERO = {name: 0 for name in wm.FIELDS}
 CYCLE_LIMIT = 20000
 
+# Cycles from a step handshake to issue_idle low, at the latest: address map
+# buffer, issue input buffer and the register on issue_idle
+ISSUE_IDLE_DROP = 3
+
 
 def span(col=(0, 0), row=(0, 0), ba=(0, 0), bg=(0, 0), rank=(0, 0)):
     pairs = {"col": col, "row": row, "ba": ba, "bg": bg, "rank": rank}
@@ -60,6 +64,7 @@ class Bench:
         self.issue_idle = 1
         self.busy_after_step = 0
         self.hold_busy = 0
+        self.flight = None
 
     async def start_clock(self):
         cocotb.start_soon(Clock(self.dut.clk, 3200, unit="ps").start())
@@ -106,6 +111,9 @@ class Bench:
             if self.busy_after_step > 0:
                 self.busy_after_step -= 1
             idle = int(self.busy_after_step == 0 and self.hold_busy == 0)
+            if self.flight is not None:
+                driven = self.cycle + 1
+                idle = int(not any(low <= driven <= high for low, high in self.flight))
             dut.issue_idle.value = idle
             await ReadOnly()
             self.cycle += 1
@@ -115,6 +123,9 @@ class Bench:
                 self.steps.append(self.sample_step())
                 self.step_cycles.append(self.cycle)
                 self.busy_after_step = self.rng.randint(0, 12)
+                if self.flight is not None:
+                    low = self.cycle + ISSUE_IDLE_DROP
+                    self.flight.append((low, low + self.rng.randint(0, 12)))
             for name in ("ev_done", "ev_prog_error", "ev_fatal", "run_start"):
                 if int(getattr(dut, name).value):
                     self.events.append((self.cycle, name))
@@ -209,7 +220,7 @@ def small_config(ranges, mode=wm.MODE_OFFLINE, windows=None, diag_index=0):
 # ============================================================================
 @cocotb.test()
 async def walk_every_order(dut):
-    """Every fast axis and direction over a range where all fields vary."""
+    """Every fast axis code and direction over a range where all fields vary."""
     bench = await bench_up(dut, 11)
     ranges = [span(col=(1, 3), row=(5, 7), ba=(0, 1), bg=(1, 2), rank=(2, 3)),
               span(col=(126, 127), row=(0x1FFFE, 0x1FFFF), ba=(2, 3),
@@ -218,7 +229,7 @@ async def walk_every_order(dut):
                    rank=(1, 1))]
     cfg = small_config(ranges)
     program = []
-    for fast in range(3):
+    for fast in range(4):
         for down in range(2):
             for range_sel in range(3):
                 program.append(wm.element(range_sel, [(0, 0)], down, fast))
@@ -420,6 +431,37 @@ async def program_errors(dut):
          [wm.element(0, [(1, 0)]), wm.end()], wm.MODE_OFFLINE,
          [(0, 0, 0, 0)] * 4),
     ]
+    hammer_cases = [
+        ("hammer rank", wm.hammer(1, 2, 0, 0, 2, 1)),
+        ("hammer bank group", wm.hammer(1, 2, 0, 3, 0, 1)),
+        ("hammer bank", wm.hammer(1, 2, 2, 0, 0, 1)),
+        ("hammer row a", wm.hammer(101, 2, 0, 0, 0, 1)),
+        ("hammer row b", wm.hammer(1, 101, 1, 2, 1, 1)),
+        ("hammer no pairs", wm.hammer(1, 0x1FFFF, 0, 0, 0, 0)),
+    ]
+    for label, word in hammer_cases:
+        cases.append((label, [good], [wm.element(0, [(1, 0)]), wm.loop(2, 2),
+                                      wm.element(0, [(0, 0)]), word, wm.end()],
+                      wm.MODE_OFFLINE))
+    hammer_windows = [(1, 0, 8, 20), (1, 0, 30, 40), (1, 1, 0, 50), (0, 1, 0, 100)]
+    for label, word in [
+            ("window hammer none", wm.hammer(60, 61, 0, 0, 0, 1)),
+            ("window hammer rank", wm.hammer(45, 46, 0, 0, 0, 1)),
+            ("window hammer row a", wm.hammer(7, 12, 0, 1, 0, 2)),
+            ("window hammer row b", wm.hammer(12, 21, 1, 1, 0, 2)),
+            ("window hammer split", wm.hammer(10, 35, 0, 0, 0, 1)),
+            ("window hammer idle window", wm.hammer(60, 70, 0, 0, 1, 1))]:
+        cases.append((label, [good], [wm.element(0, [(0, 0)]), word, wm.end()],
+                      wm.MODE_ONLINE, hammer_windows))
+    cases += [
+        ("hammer in windows", [good],
+         [wm.element(0, [(0, 0)]), wm.hammer(40, 30, 1, 1, 0, 2),
+          wm.hammer(0, 50, 0, 0, 1, 1), wm.end()],
+         wm.MODE_ONLINE, hammer_windows),
+        ("offline hammer ignores windows", [good],
+         [wm.hammer(60, 100, 1, 2, 1, 1), wm.end()], wm.MODE_OFFLINE,
+         [(0, 0, 0, 0)] * 4),
+    ]
     for case in cases:
         label, ranges, program = case[0], case[1], case[2]
         mode = case[3]
@@ -429,8 +471,8 @@ async def program_errors(dut):
         expected = wm.run_program(program, cfg)
         if label.startswith("window") or label.startswith("loop") or \
                 label.startswith("past") or label.startswith("range") or \
-                label.startswith("op") or label.startswith("opcode"):
-            assert expected.error != 0 or label.startswith("offline"), label
+                label.startswith("op") or label.startswith("hammer "):
+            assert (expected.error == 0) == (label == "hammer in windows"), label
         state = await bench.run(program, cfg)
         bench.check_outcome(state, expected, label)
 
@@ -585,6 +627,44 @@ async def diagnostic_loop(dut):
                            wm.MODE_DIAG, windows, diag_index=5)
     state = await bench.run(program, outside)
     bench.check_outcome(state, wm.run_program(program, outside), "diag window")
+
+
+@cocotb.test()
+async def drain_follows_issue(dut):
+    """STOPPING and PAUSE wait for a step that issue_idle shows only three
+    cycles after its handshake, and the run ends two cycles after the last
+    op completes."""
+    bench = await bench_up(dut, 63, ready_chance=1.0)
+    bench.flight = []
+    cfg = small_config([span(col=(0, 7)), span(col=(0, 0))])
+    programs = [
+        [wm.element(1, [(1, 0)]), wm.end()],
+        [wm.element(0, [(1, 0)]), wm.end()],
+        [wm.element(0, [(1, 0)]), wm.pause(4), wm.element(1, [(0, 0)]),
+         wm.pause(0), wm.element(1, [(0, 0)]), wm.end()],
+    ]
+    for number, program in enumerate(programs):
+        bench.flight = []
+        bench.step_cycles = []
+        state = await bench.run(program, cfg)
+        bench.check_outcome(state, wm.run_program(program, cfg), "drain %d" % number)
+        done = [cycle for cycle, name in bench.events if name == "ev_done"][0]
+        busy_until = max(high for _, high in bench.flight)
+        assert done > busy_until + 1, "drain %d: done in cycle %d, issue busy until %d" % (
+            number, done, busy_until)
+        assert done <= busy_until + 3, "drain %d: done %d cycles after issue went idle" % (
+            number, done - busy_until - 1)
+
+        # A pause counts its cycles only once every earlier step is done
+        pauses = [(index, word & 0xFFFFFFFF) for index, word in enumerate(program)
+                  if word >> 60 == wm.OPC_PAUSE]
+        for index, pause_cycles in pauses:
+            before = [high for (low, high), step in zip(bench.flight, bench.steps)
+                      if step["element"] < index]
+            first_after = [cycle for cycle, step in zip(bench.step_cycles, bench.steps)
+                           if step["element"] > index][0]
+            assert first_after > max(before) + pause_cycles, \
+                "drain %d: pause at %d ended early" % (number, index)
 
 
 # ============================================================================

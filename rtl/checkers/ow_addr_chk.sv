@@ -5,18 +5,20 @@
 module ow_addr_chk
   import ow_pkg::*;
 (
-    input logic  clk,
-    input logic  rst_n,
-    input logic  step_in_valid,
-    input logic  step_in_ready,
-    input step_t step_in,
-    input logic  step_out_valid,
-    input logic  step_out_ready,
-    input step_t step_out,
-    input logic  ret_in_valid,
-    input logic  ret_in_ready,
-    input logic  ret_out_valid,
-    input logic  ret_out_ready
+    input logic          clk,
+    input logic          rst_n,
+    input logic          step_in_valid,
+    input logic          step_in_ready,
+    input step_t         step_in,
+    input logic          step_out_valid,
+    input logic          step_out_ready,
+    input step_t         step_out,
+    input map_t          map,
+    input logic          ret_in_valid,
+    input read_return_t  ret_in,
+    input logic          ret_out_valid,
+    input logic          ret_out_ready,
+    input read_decoded_t ret_out
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -54,9 +56,59 @@ module ow_addr_chk
   );
 
   // ==========================================================================
+  // Decode of the step address
+  // ==========================================================================
+  // Physical bit i is AXI bit map[i], and a select above the top AXI bit
+  // reads as zero. Under a map with distinct selects the encoded address
+  // must decode to the step's own address, with every unselected AXI bit
+  // zero.
+  function automatic phys_t decode(map_t selects, logic [AXI_ADDR_W-1:0] addr);
+    logic [PHYS_W-1:0] bits;
+    bits = '0;
+    for (int i = 0; i < PHYS_W; i++) begin
+      if (int'(selects[i]) < AXI_ADDR_W) begin
+        bits[i] = addr[selects[i]];
+      end
+    end
+    return phys_t'(bits);
+  endfunction
+
+  logic                  map_distinct;
+  logic [AXI_ADDR_W-1:0] selected;
+
+  always_comb begin
+    map_distinct = 1'b1;
+    selected     = '0;
+    for (int i = 0; i < PHYS_W; i++) begin
+      if (int'(map[i]) < AXI_ADDR_W) begin
+        selected[map[i]] = 1'b1;
+      end else begin
+        map_distinct = 1'b0;
+      end
+      for (int j = i + 1; j < PHYS_W; j++) begin
+        if (map[i] == map[j]) begin
+          map_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_step_round_trip :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      step_out_valid && map_distinct |->
+      decode(
+      map, step_out.addr
+  ) == step_out.phys && (step_out.addr & ~selected) == '0)
+  else $error("step address %h does not decode to its physical address", step_out.addr);
+
+  // ==========================================================================
   // Read return
   // ==========================================================================
-  logic ret_in_seen;
+  // Each return is decoded under the map of its own cycle and comes out one
+  // cycle later with the other fields unchanged.
+  logic         ret_in_seen;
+  read_return_t ret_in_before;
+  map_t         map_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -66,13 +118,21 @@ module ow_addr_chk
     end
   end
 
-  a_ret_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ret_in_ready)
-  else $error("read return refused by the decoder");
+  always_ff @(posedge clk) begin
+    ret_in_before <= ret_in;
+    map_before    <= map;
+  end
 
-  a_ret_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ret_out_valid == ret_in_seen)
-  else $error("decoded return not exactly one cycle after its input");
+  a_ret_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      ret_in_seen |-> ret_out_valid &&
+      ret_out.phys == decode(
+      map_before, ret_in_before.addr
+  ) && ret_out.element == ret_in_before.element && ret_out.op == ret_in_before.op &&
+      ret_out.iteration == ret_in_before.iteration && ret_out.background == ret_in_before.background
+      && ret_out.invert == ret_in_before.invert && ret_out.resp == ret_in_before.resp &&
+      ret_out.check == ret_in_before.check && ret_out.data == ret_in_before.data)
+  else $error("decoded read return lost or changed");
 
   a_ret_out_taken :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ret_out_valid |-> ret_out_ready)
@@ -89,8 +149,10 @@ bind ow_addr ow_addr_chk u_addr_chk (
     .step_out_valid(step_out.valid),
     .step_out_ready(step_out.ready),
     .step_out      (step_out.step),
+    .map           (cfg.map),
     .ret_in_valid  (ret_in.valid),
-    .ret_in_ready  (ret_in.ready),
+    .ret_in        (ret_in.ret),
     .ret_out_valid (ret_out.valid),
-    .ret_out_ready (ret_out.ready)
+    .ret_out_ready (ret_out.ready),
+    .ret_out       (ret_out.ret)
 );

@@ -23,8 +23,10 @@ module ow_chk_queue #(
     reset_seen <= !rst_n;
   end
 
-  // The counters wrap, so the invariant is checked on their difference
-  if ((1 << PTR_W) <= DEPTH) begin : g_width_error
+  // The counters wrap, so the invariant is checked on their difference. An
+  // overflow by one must not wrap to an allowed value, so the difference
+  // needs DEPTH + 2 codes.
+  if ((1 << PTR_W) <= DEPTH + 1) begin : g_width_error
     $error("PTR_W too narrow for DEPTH");
   end
 

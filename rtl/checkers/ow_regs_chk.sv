@@ -5,23 +5,48 @@
 module ow_regs_chk
   import ow_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     psel,
-    input logic                     penable,
-    input logic                     pready,
-    input logic                     pslverr,
-    input logic                     irq,
-    input logic                     bist_rst_n,
-    input logic                     start,
-    input logic                     abort,
-    input logic                     soft_reset,
-    input logic                     classify,
-    input logic                     window_commit,
-    input window_t [   WINDOWS-1:0] windows,
-    input logic                     fmap_rd_req,
-    input logic                     fmap_rd_ack,
-    input logic    [APB_ADDR_W-1:0] fmap_rd_addr
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         psel,
+    input logic                         penable,
+    input logic                         pwrite,
+    input logic       [ APB_ADDR_W-1:0] paddr,
+    input logic       [ APB_DATA_W-1:0] pwdata,
+    input logic                         pready,
+    input logic                         pslverr,
+    input logic                         bist_rst_n,
+    input logic                         start,
+    input logic                         abort,
+    input logic                         soft_reset,
+    input logic                         classify,
+    input logic                         window_commit,
+    input window_t    [    WINDOWS-1:0] windows,
+    input logic       [   IRQ_BITS-1:0] irq_status,
+    input logic                         ev_done,
+    input logic                         ev_prog_error,
+    input logic                         ev_fatal,
+    input logic                         ev_log_full,
+    input logic                         ev_violation,
+    input logic                         ev_bitmap_overflow,
+    input logic                         ev_write_error,
+    input mode_e                        mode,
+    input logic       [           63:0] seed,
+    input logic       [   DQ_LANES-1:0] bg_word,
+    input geometry_t                    geometry,
+    input range_t     [     RANGES-1:0] ranges,
+    input map_t                         map,
+    input logic       [ PROG_IDX_W-1:0] diag_index,
+    input logic       [THRESHOLD_W-1:0] lane_threshold,
+    input logic       [THRESHOLD_W-1:0] row_threshold,
+    input logic       [THRESHOLD_W-1:0] col_threshold,
+    input logic       [     RANK_W-1:0] bitmap_rank,
+    input logic       [      ROW_W-1:0] bitmap_row_first,
+    input run_state_e                   seq_state,
+    input logic                         seq_busy,
+    input logic                         soft_reset_busy,
+    input logic                         fmap_rd_req,
+    input logic                         fmap_rd_ack,
+    input logic       [ APB_ADDR_W-1:0] fmap_rd_addr
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -37,40 +62,200 @@ module ow_regs_chk
   localparam int unsigned FMAP_WAIT_MAX = 8;
 
   // ==========================================================================
-  // Reset
+  // Address classes
   // ==========================================================================
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
-  else $error("pready high in reset");
+  function automatic logic in_fmap_set(logic [APB_ADDR_W-1:0] offset);
+    return offset[1:0] == 2'b00 && (
+        (offset >= 16'h00C0 && offset <= 16'h00DC) ||
+        (offset >= 16'h00F0 && offset <= 16'h00F8) ||
+        (offset >= 16'h0200 && offset <= 16'h031C) ||
+        (offset >= 16'h0400 && offset <= 16'h05FC) ||
+        (offset >= 16'h0600 && offset <= 16'h067C) ||
+        (offset >= 16'h1000 && offset <= 16'h2FFC) ||
+        (offset >= 16'h4000 && offset <= 16'h5FFC));
+  endfunction
 
-  a_no_irq_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq)
-  else $error("irq high in reset");
+  logic fmap_access;
+  logic map_access;
+  logic start_access;
 
-  a_bist_reset_follows :
-  assert property (@(posedge clk) !rst_n |-> !bist_rst_n)
-  else $error("bist_rst_n high in block reset");
+  assign fmap_access = in_fmap_set(paddr);
+  assign map_access   = paddr[1:0] == 2'b00 && paddr >= REG_MAP_BASE && paddr <= REG_MAP_BASE + 16'h1C;
+  assign start_access = paddr == REG_CTRL && pwdata[CTRL_START];
 
-  // bist_rst_n is a gate on rst_n, so these use sampled values only and no
+  // ==========================================================================
+  // Map check, written from the address map rules
+  // ==========================================================================
+  logic map_legal;
+
+  always_comb begin
+    map_legal = 1'b1;
+    for (int i = 0; i < PHYS_W; i++) begin
+      if (map[i] < MAP_SEL_W'(MAP_SEL_MIN) || map[i] > MAP_SEL_W'(MAP_SEL_MAX)) begin
+        map_legal = 1'b0;
+      end
+      if (i >= PHYS_ROW_LSB && i < PHYS_ROW_LSB + ROW_W && map[i] < MAP_SEL_W'(MAP_WINDOW_MIN)) begin
+        map_legal = 1'b0;
+      end
+      if (i >= PHYS_RANK_LSB && map[i] < MAP_SEL_W'(MAP_WINDOW_MIN)) begin
+        map_legal = 1'b0;
+      end
+      for (int j = i + 1; j < PHYS_W; j++) begin
+        if (map[i] == map[j]) begin
+          map_legal = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Values of the cycle before
+  // ==========================================================================
+  typedef struct packed {
+    mode_e                  mode;
+    logic [63:0]            seed;
+    logic [DQ_LANES-1:0]    bg_word;
+    geometry_t              geometry;
+    range_t [RANGES-1:0]    ranges;
+    map_t                   map;
+    logic [PROG_IDX_W-1:0]  diag_index;
+    logic [THRESHOLD_W-1:0] lane_threshold;
+    logic [THRESHOLD_W-1:0] row_threshold;
+    logic [THRESHOLD_W-1:0] col_threshold;
+    logic [RANK_W-1:0]      bitmap_rank;
+    logic [ROW_W-1:0]       bitmap_row_first;
+  } locked_t;
+
+  logic [IRQ_BITS-1:0] irq_events;
+
+  always_comb begin
+    irq_events                  = '0;
+    irq_events[IRQ_DONE]        = ev_done;
+    irq_events[IRQ_PROG_ERROR]  = ev_prog_error;
+    irq_events[IRQ_FATAL]       = ev_fatal;
+    irq_events[IRQ_LOG_FULL]    = ev_log_full;
+    irq_events[IRQ_VIOLATION]   = ev_violation;
+    irq_events[IRQ_BITMAP_OVF]  = ev_bitmap_overflow;
+    irq_events[IRQ_WRITE_ERROR] = ev_write_error;
+  end
+
+  locked_t                locked;
+  locked_t                locked_before;
+  logic                   reset_before;
+  logic                   busy_before;
+  logic                   refused_before;
+  logic                   setup_before;
+  logic                   map_legal_before;
+  logic                   start_allowed_before;
+  logic                   window_before;
+  logic    [IRQ_BITS-1:0] irq_events_before;
+
+  assign locked = '{
+          mode: mode,
+          seed: seed,
+          bg_word: bg_word,
+          geometry: geometry,
+          ranges: ranges,
+          map: map,
+          diag_index: diag_index,
+          lane_threshold: lane_threshold,
+          row_threshold: row_threshold,
+          col_threshold: col_threshold,
+          bitmap_rank: bitmap_rank,
+          bitmap_row_first: bitmap_row_first
+      };
+
+  logic window_valid;
+
+  always_comb begin
+    window_valid = 1'b0;
+    for (int w = 0; w < WINDOWS; w++) begin
+      window_valid = window_valid || windows[w].valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    locked_before <= locked;
+    reset_before <= !rst_n;
+    busy_before <= seq_busy || start;
+    refused_before <= pready && pslverr;
+    setup_before <= rst_n && psel && !penable;
+    map_legal_before <= map_legal;
+    start_allowed_before <= !seq_busy && !soft_reset_busy && seq_state != RUN_FATAL &&
+                            mode == MODE_OFFLINE;
+    window_before <= window_valid;
+    irq_events_before <= irq_events;
+  end
+
+  // ==========================================================================
+  // Soft reset
+  // ==========================================================================
+  // bist_rst_n is a gate on rst_n, so this uses sampled values only and no
   // disable condition, which would race the release of rst_n
   a_soft_reset_one_cycle :
   assert property (@(posedge clk) rst_n && !bist_rst_n |=> bist_rst_n || !rst_n)
   else $error("soft reset longer than one cycle");
 
-  a_soft_reset_together :
-  assert property (@(posedge clk) rst_n |-> soft_reset == !bist_rst_n)
-  else $error("soft_reset and bist_rst_n apart");
-
   // ==========================================================================
   // APB response
   // ==========================================================================
-  a_ready_in_access :
-  assert property (@(posedge clk) pready |-> psel && penable)
-  else $error("pready outside an access phase");
+  // A local register completes in its first access cycle when its setup
+  // phase was out of reset
+  a_no_wait_local :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      psel && penable && setup_before && (pwrite || !fmap_access) |-> pready)
+  else $error("wait state on a local register at 0x%h", paddr);
 
-  a_error_with_ready :
-  assert property (@(posedge clk) pslverr |-> pready)
-  else $error("pslverr without pready");
+  a_fmap_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      pready && pwrite && fmap_access |-> pslverr)
+  else $error("write to the failure map set at 0x%h accepted", paddr);
+
+  a_start_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      pready && pwrite && start_access &&
+      (seq_busy || soft_reset_busy || seq_state == RUN_FATAL || mode != MODE_OFFLINE) |->
+      pslverr)
+  else $error("START accepted while busy, fatal or not offline");
+
+  a_map_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      pready && pwrite && map_access && window_valid |-> pslverr)
+  else $error("MAP written while a window is active");
+
+  a_refused_no_effect :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      refused_before && !reset_before |->
+      locked == locked_before && !start && !abort && !soft_reset && !classify && !window_commit)
+  else $error("a refused access had an effect");
+
+  // ==========================================================================
+  // Locked configuration and START
+  // ==========================================================================
+  a_locked_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      busy_before && !reset_before |-> locked == locked_before)
+  else $error("locked configuration changed while busy");
+
+  a_map_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      window_before && !reset_before |-> locked.map == locked_before.map)
+  else $error("map changed while a window was active");
+
+  a_start_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      start |-> start_allowed_before && map_legal_before)
+  else $error("START pulse while busy, fatal, not offline or with an illegal map");
+
+  // ==========================================================================
+  // Interrupt status
+  // ==========================================================================
+  // Events of the interrupt table taken from the unit ports, MAP_ERROR left
+  // out because it is the register block's own
+  a_irq_set :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      !reset_before |-> (irq_status & irq_events_before) == irq_events_before)
+  else $error("interrupt event did not set its status bit");
 
   // ==========================================================================
   // Command pulses
@@ -112,28 +297,55 @@ module ow_regs_chk
       .data (fmap_rd_addr)
   );
 
-  a_read_once :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) fmap_rd_req && fmap_rd_ack |=> !fmap_rd_req)
-  else $error("failure map read requested again after rd_ack");
+  // A request is raised only for a read in the set, with its own address
+  a_fmap_request :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      fmap_rd_req |-> psel && penable && !pwrite && fmap_access && fmap_rd_addr == paddr)
+  else $error("failure map request without a matching read");
 
 endmodule
 
 bind ow_regs ow_regs_chk u_regs_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .psel         (psel),
-    .penable      (penable),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .irq          (irq),
-    .bist_rst_n   (bist_rst_n),
-    .start        (start_q),
-    .abort        (abort_q),
-    .soft_reset   (soft_reset_q),
-    .classify     (classify_q),
-    .window_commit(window_commit_q),
-    .windows      (windows_active_q),
-    .fmap_rd_req  (fmap_req_q),
-    .fmap_rd_ack  (fmap_ctl.rd_ack),
-    .fmap_rd_addr (fmap_addr_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .paddr             (paddr),
+    .pwdata            (pwdata),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .bist_rst_n        (bist_rst_n),
+    .start             (start_q),
+    .abort             (abort_q),
+    .soft_reset        (soft_reset_q),
+    .classify          (classify_q),
+    .window_commit     (window_commit_q),
+    .windows           (windows_active_q),
+    .irq_status        (irq_status_q),
+    .ev_done           (seq_ctl.ev_done),
+    .ev_prog_error     (seq_ctl.ev_prog_error),
+    .ev_fatal          (seq_ctl.ev_fatal),
+    .ev_log_full       (fmap_ctl.ev_log_full),
+    .ev_violation      (share_ctl.ev_violation),
+    .ev_bitmap_overflow(fmap_ctl.ev_bitmap_overflow),
+    .ev_write_error    (fmap_ctl.ev_write_error),
+    .mode              (cfg.mode),
+    .seed              (cfg.seed),
+    .bg_word           (cfg.bg_word),
+    .geometry          (cfg.geometry),
+    .ranges            (cfg.ranges),
+    .map               (cfg.map),
+    .diag_index        (cfg.diag_index),
+    .lane_threshold    (cfg.lane_threshold),
+    .row_threshold     (cfg.row_threshold),
+    .col_threshold     (cfg.col_threshold),
+    .bitmap_rank       (cfg.bitmap_rank),
+    .bitmap_row_first  (cfg.bitmap_row_first),
+    .seq_state         (seq_ctl.state),
+    .seq_busy          (seq_ctl.busy),
+    .soft_reset_busy   (share_ctl.soft_reset_busy),
+    .fmap_rd_req       (fmap_req_q),
+    .fmap_rd_ack       (fmap_ctl.rd_ack),
+    .fmap_rd_addr      (fmap_addr_q)
 );

@@ -6,26 +6,27 @@ module ow_seq_chk
   import ow_pkg::*;
   import ow_seq_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       start,
-    input logic       abort,
-    input logic       fatal,
-    input run_state_e state,
-    input logic       busy,
-    input logic       ev_done,
-    input logic       ev_prog_error,
-    input logic       ev_fatal,
-    input logic       run_start,
-    input logic       run_active,
-    input logic       halt,
-    input logic       pass_valid,
-    input logic       pass_ready,
-    input pass_t      pass,
-    input logic       quiet,
-    input logic       step_valid,
-    input logic       step_ready,
-    input step_t      step
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        start,
+    input logic                        abort,
+    input logic                        fatal,
+    input run_state_e                  state,
+    input logic                        busy,
+    input logic                        ev_done,
+    input logic                        ev_prog_error,
+    input logic                        ev_fatal,
+    input logic                        run_start,
+    input mode_e                       mode,
+    input logic       [PROG_IDX_W-1:0] diag_index,
+    input geometry_t                   geometry,
+    input range_t     [    RANGES-1:0] ranges,
+    input logic                        pass_valid,
+    input logic                        pass_ready,
+    input pass_t                       pass,
+    input logic                        step_valid,
+    input logic                        step_ready,
+    input step_t                       step
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -75,10 +76,6 @@ module ow_seq_chk
       .data (pass)
   );
 
-  a_quiet_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) step_valid |=> !quiet)
-  else $error("drained right after a step was presented");
-
   // A step that was not on the channel a cycle before is new
   logic step_waited;
   logic step_new;
@@ -104,10 +101,6 @@ module ow_seq_chk
       step_valid |-> step.op_count != '0 && step.op_count <= 3'(MAX_OPS))
   else $error("step op count out of range");
 
-  a_step_addr_clear :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) step_valid |-> step.addr == '0)
-  else $error("sequencer set a step address");
-
   a_hammer_step :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       step_valid && step.background == BG_NONE |->
@@ -115,30 +108,190 @@ module ow_seq_chk
   else $error("malformed hammer step");
 
   // ==========================================================================
+  // Steps against their instruction
+  // ==========================================================================
+  // The descriptor taken by the emitter is kept, and every step until the
+  // next one must carry its index, iteration and op list and stay in its
+  // range or on its hammer rows.
+  logic                         taken_valid;
+  // Only the fields of each format are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  pass_t                        taken;
+  element_instr_t               taken_element;
+  hammer_instr_t                taken_hammer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  op_t            [MAX_OPS-1:0] expected_ops;
+  logic                         expected_writes;
+  logic                         expected_reads;
+  background_e                  expected_background;
+  logic                         in_span;
+  logic                         on_hammer_rows;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      taken_valid <= 1'b0;
+    end else if (pass_valid && pass_ready) begin
+      taken_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid && pass_ready) begin
+      taken <= pass;
+    end
+  end
+
+  assign taken_element = element_instr_t'(taken.instr);
+  assign taken_hammer  = hammer_instr_t'(taken.instr);
+
+  always_comb begin
+    expected_writes = 1'b0;
+    expected_reads  = 1'b0;
+    for (int k = 0; k < MAX_OPS; k++) begin
+      if (k < int'(taken_element.op_count)) begin
+        expected_ops[k] = taken_element.ops[k];
+        expected_writes = expected_writes || taken_element.ops[k].write;
+        expected_reads  = expected_reads || !taken_element.ops[k].write;
+      end else begin
+        expected_ops[k] = '0;
+      end
+    end
+  end
+
+  assign expected_background = taken_element.background > BG_KEYED ? BG_SOLID :
+                               taken_element.background;
+
+  assign in_span =
+      step.phys.col >= taken.span.first.col && step.phys.col <= taken.span.last.col &&
+      step.phys.row >= taken.span.first.row && step.phys.row <= taken.span.last.row &&
+      step.phys.ba >= taken.span.first.ba && step.phys.ba <= taken.span.last.ba &&
+      step.phys.bg >= taken.span.first.bg && step.phys.bg <= taken.span.last.bg &&
+      step.phys.rank >= taken.span.first.rank && step.phys.rank <= taken.span.last.rank;
+
+  assign on_hammer_rows =
+      step.phys.rank == taken_hammer.rank && step.phys.bg == taken_hammer.bg &&
+      step.phys.ba == taken_hammer.ba && step.phys.col == '0 &&
+      (step.phys.row == taken_hammer.row_a || step.phys.row == taken_hammer.row_b);
+
+  a_step_instruction :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      step_valid && taken_valid |->
+      step.element == taken.index && step.iteration == taken.iteration &&
+      taken.kind inside {PASS_ELEMENT, PASS_HAMMER})
+  else $error("step index or iteration differs from its pass");
+
+  a_step_element :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      step_valid && taken_valid && taken.kind == PASS_ELEMENT |->
+      step.op_count == taken_element.op_count && step.ops == expected_ops &&
+      step.background == expected_background &&
+      step.row_order == (expected_writes && expected_reads) && in_span)
+  else $error("element step differs from its instruction");
+
+  a_step_hammer :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      step_valid && taken_valid && taken.kind == PASS_HAMMER |->
+      step.background == BG_NONE && on_hammer_rows)
+  else $error("hammer step off its rows");
+
+  // ==========================================================================
+  // Fence at a pass boundary
+  // ==========================================================================
+  // A change of element or iteration starts a new pass. When the new or the
+  // previous pass writes, the first step of the new pass carries fence.
+  logic                  any_step;
+  logic                  pass_wrote;
+  logic [PROG_IDX_W-1:0] last_element;
+  logic [    ITER_W-1:0] last_iteration;
+  logic                  step_writes;
+  logic                  step_new_pass;
+
+  always_comb begin
+    step_writes = 1'b0;
+    for (int k = 0; k < MAX_OPS; k++) begin
+      if (k < int'(step.op_count)) begin
+        step_writes = step_writes || step.ops[k].write;
+      end
+    end
+  end
+
+  assign step_new_pass = step.element != last_element || step.iteration != last_iteration;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      any_step   <= 1'b0;
+      pass_wrote <= 1'b0;
+    end else if (step_valid && step_ready) begin
+      any_step   <= 1'b1;
+      pass_wrote <= step_writes || (pass_wrote && !step_new_pass);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid && step_ready) begin
+      last_element   <= step.element;
+      last_iteration <= step.iteration;
+    end
+  end
+
+  a_pass_fence :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      step_valid && any_step && step_new_pass && (pass_wrote || step_writes) |-> step.fence)
+  else $error("first step of a pass after writes without fence");
+
+  // ==========================================================================
   // Run control
   // ==========================================================================
-  a_busy :
+  function automatic logic legal_move(run_state_e from, run_state_e to);
+    unique case (from)
+      RUN_IDLE, RUN_DONE, RUN_ABORTED, RUN_PROG_ERROR: return to == RUN_WAIT_DRAIN;
+      RUN_WAIT_DRAIN: return to inside {RUN_ACTIVE, RUN_ABORTING};
+      RUN_ACTIVE: return to inside {RUN_STOPPING, RUN_ABORTING};
+      RUN_STOPPING: return to inside {RUN_DONE, RUN_PROG_ERROR, RUN_ABORTING};
+      RUN_ABORTING: return to == RUN_ABORTED;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Values of the cycle before
+  run_state_e state_before;
+  logic       reset_before;
+  logic       start_before;
+  logic       abort_before;
+  logic       fatal_before;
+  logic       moved;
+
+  always_ff @(posedge clk) begin
+    state_before <= state;
+    reset_before <= !rst_n;
+    start_before <= start;
+    abort_before <= abort;
+    fatal_before <= fatal;
+  end
+
+  assign moved = state != state_before && !reset_before;
+
+  a_state_move :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
-      busy == (state inside {RUN_WAIT_DRAIN, RUN_ACTIVE, RUN_ABORTING, RUN_STOPPING}))
-  else $error("busy does not match the state");
+      moved |-> state == RUN_FATAL || legal_move(
+      state_before, state
+  ))
+  else $error("state moved from %0d to %0d", state_before, state);
 
-  a_active :
+  a_state_start :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
-      run_active == (state inside {RUN_ACTIVE, RUN_ABORTING, RUN_STOPPING}))
-  else $error("run_active does not match the state");
+      moved && state == RUN_WAIT_DRAIN |-> start_before)
+  else $error("run started without START");
 
-  a_halt :
+  a_state_abort :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
-      halt == (state inside {RUN_ABORTING, RUN_FATAL}))
-  else $error("halt does not match the state");
+      moved && state == RUN_ABORTING |-> abort_before)
+  else $error("aborting without ABORT");
 
-  a_run_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) run_start |=> !run_start)
-  else $error("run_start longer than one cycle");
-
-  a_run_start_state :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) run_start |-> state == RUN_WAIT_DRAIN)
-  else $error("run_start outside the start of a run");
+  a_state_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      moved && state == RUN_FATAL |-> fatal_before)
+  else $error("fatal without a fatal error");
 
   a_ev_done :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
@@ -172,6 +325,29 @@ module ow_seq_chk
   ))
   else $error("abort while not busy changed the state");
 
+  // The registers lock these while the BIST is busy. A reset returns them to
+  // their reset values, so the cycle after it is left out.
+  logic                       busy_before;
+  mode_e                      mode_before;
+  logic      [PROG_IDX_W-1:0] diag_index_before;
+  geometry_t                  geometry_before;
+  range_t    [    RANGES-1:0] ranges_before;
+
+  always_ff @(posedge clk) begin
+    busy_before       <= busy;
+    mode_before       <= mode;
+    diag_index_before <= diag_index;
+    geometry_before   <= geometry;
+    ranges_before     <= ranges;
+  end
+
+  a_config_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      busy_before && !reset_before |->
+      mode == mode_before && diag_index == diag_index_before &&
+      geometry == geometry_before && ranges == ranges_before)
+  else $error("locked configuration changed during a run");
+
 endmodule
 
 bind ow_seq ow_seq_chk u_seq_chk (
@@ -186,12 +362,13 @@ bind ow_seq ow_seq_chk u_seq_chk (
     .ev_prog_error(ctl.ev_prog_error),
     .ev_fatal     (ctl.ev_fatal),
     .run_start    (run.run_start),
-    .run_active   (run.run_active),
-    .halt         (run.halt),
+    .mode         (cfg.mode),
+    .diag_index   (cfg.diag_index),
+    .geometry     (cfg.geometry),
+    .ranges       (cfg.ranges),
     .pass_valid   (pass_valid),
     .pass_ready   (pass_ready),
     .pass         (pass),
-    .quiet        (quiet),
     .step_valid   (step.valid),
     .step_ready   (step.ready),
     .step         (step.step)

@@ -172,6 +172,7 @@ module ow_regs
   window_t   [    WINDOWS-1:0] windows_active_q;
   logic                        window_commit_q;
   logic                        map_error_q;
+  logic      [    WINDOWS-1:0] active_valid;
 
   // Command pulses
   logic                        start_q;
@@ -243,9 +244,6 @@ module ow_regs
     value_error = 1'b0;
     if (local_hit) begin
       unique case (paddr)
-        REG_CTRL: begin
-          value_error = pwdata[CTRL_START] && (run_busy || reset_busy);
-        end
         REG_MODE: begin
           value_error = pwdata[1:0] == MODE_RESERVED;
         end
@@ -263,31 +261,53 @@ module ow_regs
   // ==========================================================================
   // APB handshake
   // ==========================================================================
-  logic access;
-  logic fmap_read;
-  logic read_error;
-  logic write_error;
-  logic write_fire;
-  logic data_ready_q;
-  logic fmap_req_q;
+  // The address and data decode is registered in the setup phase, which APB
+  // holds stable into the access phase, so prdata and pslverr come from flops.
+  // The checks against run status are made in the access phase, because the
+  // status can change between the two phases.
+  logic                  access;
+  logic                  capture;
+  logic                  fmap_read;
+  logic                  read_error;
+  logic                  fmap_req_q;
   logic [APB_ADDR_W-1:0] fmap_addr_q;
-  logic [31:0] read_data;
-  logic [31:0] read_data_q;
+  logic [          31:0] read_data;
 
-  assign access      = psel && penable;
-  assign fmap_read   = !pwrite && fmap_set;
-  assign read_error  = !pwrite && !local_hit && !fmap_set;
-  assign write_error = pwrite && (!local_hit || !writable || (locked && run_busy) || value_error);
-  assign write_fire  = rst_n && access && pwrite && !write_error;
+  logic                  decoded_q;
+  logic                  write_q;
+  logic                  fmap_read_q;
+  logic                  read_error_q;
+  logic                  write_refused_q;
+  logic                  locked_q;
+  logic                  start_write_q;
+  logic                  map_write_q;
+  logic [          31:0] read_data_q;
 
-  // Read data is taken in the setup phase. An access whose setup phase fell in
-  // reset waits one cycle for it, which only happens on the first transfer.
+  assign access     = psel && penable;
+  assign capture    = psel && !(access && pready);
+  assign fmap_read  = !pwrite && fmap_set;
+  assign read_error = !pwrite && !local_hit && !fmap_set;
+
+  // An access whose setup phase fell in reset is decoded in its first access
+  // cycle and completes one cycle later.
   always_ff @(posedge clk) begin
-    read_data_q <= read_data;
     if (!rst_n) begin
-      data_ready_q <= 1'b0;
+      decoded_q <= 1'b0;
     end else begin
-      data_ready_q <= psel && !(access && pready);
+      decoded_q <= capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      write_q         <= pwrite;
+      fmap_read_q     <= fmap_read;
+      read_error_q    <= read_error;
+      write_refused_q <= !local_hit || !writable || value_error;
+      locked_q        <= locked;
+      start_write_q   <= local_hit && paddr == REG_CTRL && pwdata[CTRL_START];
+      map_write_q     <= local_hit && map_hit;
+      read_data_q     <= read_error ? '0 : read_data;
     end
   end
 
@@ -311,20 +331,31 @@ module ow_regs
   assign fmap_ctl.rd_req  = fmap_req_q;
   assign fmap_ctl.rd_addr = fmap_addr_q;
 
+  // Refusals that depend on run status
+  logic start_blocked;
+  logic window_active;
+  logic write_error;
+  logic write_fire;
+
+  assign start_blocked = run_busy || reset_busy || seq_ctl.state == RUN_FATAL ||
+                         mode_q != MODE_OFFLINE;
+  assign window_active = |active_valid;
+  assign write_error   = write_refused_q || (locked_q && run_busy) ||
+                         (start_write_q && start_blocked) || (map_write_q && window_active);
+
   always_comb begin
-    if (!rst_n || !access) begin
+    if (!rst_n || !access || !decoded_q) begin
       pready = 1'b0;
-    end else if (pwrite) begin
-      pready = 1'b1;
-    end else if (fmap_read) begin
+    end else if (fmap_read_q) begin
       pready = fmap_req_q && fmap_ctl.rd_ack;
     end else begin
-      pready = data_ready_q;
+      pready = 1'b1;
     end
   end
 
-  assign pslverr = pready && (read_error || write_error);
-  assign prdata  = fmap_read ? fmap_ctl.rd_data : (read_error ? '0 : read_data_q);
+  assign write_fire = pready && write_q && !write_error;
+  assign pslverr    = pready && (write_q ? write_error : read_error_q);
+  assign prdata     = fmap_read_q ? fmap_ctl.rd_data : read_data_q;
 
   // ==========================================================================
   // Read mux
@@ -336,10 +367,14 @@ module ow_regs
   logic   [          31:0] window_word;
   error_e                  status_error;
   logic   [PROG_IDX_W-1:0] status_index;
-  logic   [   WINDOWS-1:0] active_valid;
 
-  assign status_error = map_error_q ? ERR_MAP : seq_ctl.error;
-  assign status_index = map_error_q ? '0 : seq_ctl.error_index;
+  // A fatal error after a refused START replaces the map error in the same
+  // cycle that STATE shows it
+  logic                    map_error_shown;
+
+  assign map_error_shown = map_error_q && !seq_ctl.ev_fatal;
+  assign status_error    = map_error_shown ? ERR_MAP : seq_ctl.error;
+  assign status_index    = map_error_shown ? '0 : seq_ctl.error_index;
 
   always_comb begin
     status_word        = '0;
@@ -596,7 +631,8 @@ module ow_regs
       classify_q   <= write_ctrl && pwdata[CTRL_CLASSIFY];
       if (start_refused) begin
         map_error_q <= 1'b1;
-      end else if (start_request || (write_ctrl && pwdata[CTRL_SOFT_RESET])) begin
+      end else if (start_request || (write_ctrl && pwdata[CTRL_SOFT_RESET]) ||
+                   seq_ctl.ev_fatal || seq_ctl.ev_prog_error) begin
         map_error_q <= 1'b0;
       end
     end

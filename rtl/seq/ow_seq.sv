@@ -121,17 +121,20 @@ module ow_seq
   // ==========================================================================
   // Drain detection
   // ==========================================================================
-  logic [DRAIN_W-1:0] quiet_count;
+  // A step taken by the address map is out of sight of issue_idle for at most
+  // STEP_HIDDEN_CYCLES cycles, so the handshakes of those cycles are kept.
+  logic [STEP_HIDDEN_CYCLES-1:0] step_history;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !run.issue_idle || run.cmp_busy || run.fmap_busy || step.valid) begin
-      quiet_count <= '0;
-    end else if (!quiet) begin
-      quiet_count <= quiet_count + 1'b1;
+    if (!rst_n) begin
+      step_history <= '0;
+    end else begin
+      step_history <= {step_history[STEP_HIDDEN_CYCLES-2:0], step.valid && step.ready};
     end
   end
 
-  assign quiet = quiet_count == DRAIN_W'(DRAIN_MARGIN);
+  assign quiet = run.issue_idle && !run.cmp_busy && !run.fmap_busy && !step.valid &&
+                 step_history == '0;
 
   // ==========================================================================
   // Fetch and checks

@@ -52,11 +52,13 @@ module ow_seq_fetch
   opcode_e        opcode;
   element_instr_t element;
   loop_instr_t    loop;
+  hammer_instr_t  hammer;
   range_t         span;
 
   assign opcode  = opcode_e'(rd_data[INSTR_W-1-:4]);
   assign element = element_instr_t'(rd_data);
   assign loop    = loop_instr_t'(rd_data);
+  assign hammer  = hammer_instr_t'(rd_data);
   assign span    = ranges[element.range_sel];
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -124,6 +126,31 @@ module ow_seq_fetch
   assign window_bad = mode != MODE_OFFLINE && !window_hit;
 
   // ==========================================================================
+  // Hammer checks
+  // ==========================================================================
+  logic hammer_range_bad;
+  logic hammer_window_hit;
+  logic hammer_window_bad;
+
+  assign hammer_range_bad =
+      hammer.rank > geometry.rank_last || hammer.bg > geometry.bg_last ||
+      hammer.ba > geometry.ba_last || hammer.row_a > geometry.row_last ||
+      hammer.row_b > geometry.row_last;
+
+  always_comb begin
+    hammer_window_hit = 1'b0;
+    for (int w = 0; w < WINDOWS; w++) begin
+      if (windows[w].valid && hammer.rank == windows[w].rank &&
+          hammer.row_a >= windows[w].row_first && hammer.row_a <= windows[w].row_last &&
+          hammer.row_b >= windows[w].row_first && hammer.row_b <= windows[w].row_last) begin
+        hammer_window_hit = 1'b1;
+      end
+    end
+  end
+
+  assign hammer_window_bad = mode != MODE_OFFLINE && !hammer_window_hit;
+
+  // ==========================================================================
   // Loop checks
   // ==========================================================================
   logic loop_bad;
@@ -184,8 +211,18 @@ module ow_seq_fetch
             enter_loop = 1'b1;
           end
         end
-        OPC_HAMMER: issue_kind = PASS_HAMMER;
-        OPC_PAUSE:  issue_kind = PASS_PAUSE;
+        OPC_HAMMER: begin
+          if (hammer_range_bad) begin
+            issue_error = ERR_RANGE;
+            terminal    = 1'b1;
+          end else if (hammer_window_bad) begin
+            issue_error = ERR_WINDOW;
+            terminal    = 1'b1;
+          end else begin
+            issue_kind = PASS_HAMMER;
+          end
+        end
+        OPC_PAUSE: issue_kind = PASS_PAUSE;
         default: begin
           issue_error = ERR_OPCODE;
           terminal    = 1'b1;

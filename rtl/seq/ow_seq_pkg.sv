@@ -28,11 +28,8 @@ package ow_seq_pkg;
   // ==========================================================================
   // Drain detection
   // ==========================================================================
-  // The engine counts as drained only after issue, compare and failure map
-  // have looked idle for this many cycles in a row with no step presented.
-  // The margin covers a step still in the map encoder and a read return
-  // still in the map decoder, which neither idle flag shows.
-  localparam int unsigned DRAIN_MARGIN = 8;
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_MARGIN + 1);
+  // Cycles after a step handshake in which the step can sit in the address
+  // map's buffer or the issue input buffer while issue_idle is still high
+  localparam int unsigned STEP_HIDDEN_CYCLES = 2;
 
 endpackage
