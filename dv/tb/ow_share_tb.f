@@ -1,0 +1,12 @@
+rtl/pkg/ow_pkg.sv
+rtl/if/ow_axi_if.sv
+rtl/if/ow_cfg_if.sv
+rtl/if/ow_share_ctl_if.sv
+rtl/if/ow_run_if.sv
+rtl/if/ow_bist_axi_if.sv
+rtl/if/ow_fwdec_if.sv
+-f rtl/lib/lib.f
+-f rtl/share/share.f
+-f rtl/checkers/lib_chk.f
+-f rtl/checkers/share_chk.f
+dv/tb/ow_share_tb.sv

@@ -1,0 +1,1100 @@
+# =============================================================================
+# test_share.py : ow_share unit tests against a reordering controller
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, with_timeout
+
+OKAY = 0
+SLVERR = 2
+FIXED = 0
+INCR = 1
+WRAP = 2
+
+MODE_OFFLINE = 0
+MODE_ONLINE = 1
+MODE_DIAG = 2
+
+SRC_BIST = 0
+SRC_TM = 1
+SRC_CPU = 2
+PORTS = ("tm_axi", "cpu_axi")
+PORT_SOURCE = (SRC_TM, SRC_CPU)
+
+READ_IDS = 128
+WRITE_IDS = 64
+WAIT_BOUND = 12
+ERR_STRAY = 7
+WATCHDOG_NS = 5000
+
+RESET_LOW = [
+    "tm_axi_awready", "tm_axi_wready", "tm_axi_arready", "tm_axi_bvalid", "tm_axi_rvalid",
+    "cpu_axi_awready", "cpu_axi_wready", "cpu_axi_arready", "cpu_axi_bvalid", "cpu_axi_rvalid",
+    "ddr_axi_awvalid", "ddr_axi_wvalid", "ddr_axi_arvalid", "ddr_axi_bready", "ddr_axi_rready",
+    "bist_ar_ready", "bist_aw_ready", "bist_w_ready", "bist_r_valid", "bist_b_valid",
+]
+
+
+def value(signal):
+    return int(signal.value)
+
+
+def read_data(addr, beat):
+    return random.Random(addr * 257 + beat).getrandbits(512)
+
+
+def read_check(addr, beat):
+    return random.Random(addr * 263 + beat + 1).getrandbits(64)
+
+
+def write_data(addr, beat):
+    return random.Random(addr * 269 + beat + 2).getrandbits(512)
+
+
+class TestFailure(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Mission master
+# -----------------------------------------------------------------------------
+class Master:
+    """Drives one mission port and checks its responses in AXI same-ID order."""
+
+    def __init__(self, env, index):
+        self.env = env
+        self.index = index
+        self.prefix = PORTS[index]
+        self.source = PORT_SOURCE[index]
+        self.rng = random.Random(env.seed * 31 + index)
+        self.sig = {}
+        for name in ["awvalid", "awready", "awid", "awaddr", "awlen", "awsize", "awburst",
+                     "awlock", "awcache", "awprot", "awqos", "wvalid", "wready", "wdata",
+                     "wstrb", "wlast", "bvalid", "bready", "bid", "bresp", "arvalid",
+                     "arready", "arid", "araddr", "arlen", "arsize", "arburst", "arlock",
+                     "arcache", "arprot", "arqos", "rvalid", "rready", "rid", "rdata",
+                     "rresp", "rlast"]:
+            self.sig[name] = getattr(env.dut, f"{self.prefix}_{name}")
+        self.read_rate = 0.0
+        self.write_rate = 0.0
+        self.ids = list(range(16))
+        self.w_delay = 0
+        self.short = False
+        self.ready_rate = 0.8
+        self.reset()
+
+    def reset(self):
+        self.ar_current = None
+        self.aw_current = None
+        self.w_bursts = []
+        self.w_beat = 0
+        self.w_current = None
+        self.reads = {}
+        self.writes = {}
+        self.r_beat = {}
+        self.w_done = 0
+        self.write_index = 0
+        self.outstanding = 0
+        self.results = {"okay": 0, "slverr": 0}
+        self.last_r = None
+        self.interleaved = 0  # local and controller beats of two IDs, mid-burst
+
+    def idle(self):
+        for name in ["awvalid", "wvalid", "arvalid", "bready", "rready"]:
+            self.sig[name].value = 0
+
+    def new_request(self):
+        burst = self.rng.choice([FIXED, INCR, INCR, WRAP])
+        draw = self.rng.random()
+        if self.short:
+            length = self.rng.choice([0, 0, 1]) if burst != WRAP else 1
+        elif burst == WRAP:
+            length = self.rng.choice([1, 3, 7, 15])
+        elif draw < 0.6:
+            length = self.rng.randrange(0, 4)
+        elif draw < 0.9:
+            length = self.rng.randrange(4, 16)
+        else:
+            length = self.rng.randrange(16, 64)
+        size = self.rng.randrange(0, 7)
+        offset = self.rng.randrange(0, 8) << size
+        if offset + ((length + 1) << size) > 4096:
+            offset = 0
+        addr = self.env.unique_address() | offset
+        return {
+            "id": self.rng.choice(self.ids), "addr": addr, "len": length, "size": size,
+            "burst": burst, "lock": self.rng.randrange(2), "cache": self.rng.randrange(16),
+            "prot": self.rng.randrange(8), "qos": self.rng.randrange(16),
+        }
+
+    def start_write(self, cycle):
+        self.aw_current = self.new_request()
+        self.aw_current["index"] = self.write_index
+        self.write_index += 1
+        if not self.w_delay:
+            self.aw_current["w_start"] = cycle + self.rng.randrange(0, 4)
+            self.w_bursts.append(self.aw_current)
+
+    def drive_request(self, channel, request):
+        prefix = channel
+        if request is None:
+            self.sig[prefix + "valid"].value = 0
+            return
+        self.sig[prefix + "valid"].value = 1
+        for field in ["id", "addr", "len", "size", "burst", "lock", "cache", "prot", "qos"]:
+            self.sig[prefix + field].value = request[field]
+
+    # Handshakes seen at the edge that just passed
+    def sample(self, cycle):
+        if self.ar_current is not None and value(self.sig["arready"]):
+            request = self.ar_current
+            self.reads.setdefault(request["id"], []).append(request)
+            self.env.requests[request["addr"]] = (self.source, request)
+            self.ar_current = None
+            self.outstanding += 1
+        if self.aw_current is not None and value(self.sig["awready"]):
+            request = self.aw_current
+            self.writes.setdefault(request["id"], []).append(request)
+            self.env.requests[request["addr"]] = (self.source, request)
+            if self.w_delay:
+                request["w_start"] = cycle + self.w_delay
+                self.w_bursts.append(request)
+            self.aw_current = None
+            self.outstanding += 1
+        if self.w_current is not None and value(self.sig["wready"]):
+            burst = self.w_bursts[0]
+            self.w_beat += 1
+            if self.w_beat > burst["len"]:
+                self.w_bursts.pop(0)
+                self.w_beat = 0
+                self.w_done += 1
+            self.w_current = None
+        if value(self.sig["rvalid"]) and self.r_ready:
+            self.check_r()
+        if value(self.sig["bvalid"]) and self.b_ready:
+            self.check_b()
+
+    def check_r(self):
+        ident = value(self.sig["rid"])
+        queue = self.reads.get(ident)
+        if not queue:
+            self.env.fail(f"{self.prefix} R for ID {ident} with no read outstanding")
+            return
+        request = queue[0]
+        beat = self.r_beat.get(ident, 0)
+        forwarded = request["addr"] in self.env.forwarded
+        if self.last_r is not None and self.last_r[0] != ident \
+                and self.last_r[1] != forwarded and self.r_beat.get(self.last_r[0]):
+            self.interleaved += 1
+        resp = value(self.sig["rresp"])
+        last = value(self.sig["rlast"])
+        if forwarded:
+            if resp != OKAY or value(self.sig["rdata"]) != read_data(request["addr"], beat):
+                self.env.fail(f"{self.prefix} R ID {ident} beat {beat} of 0x{request['addr']:x} "
+                              f"resp {resp} or data differs from the controller's")
+        elif resp != SLVERR or value(self.sig["rdata"]) != 0:
+            self.env.fail(f"{self.prefix} R ID {ident} beat {beat} of refused read resp {resp}")
+        if last != (beat == request["len"]):
+            self.env.fail(f"{self.prefix} R ID {ident} rlast {last} on beat {beat} of "
+                          f"len {request['len']}")
+        self.last_r = (ident, forwarded)
+        if last:
+            queue.pop(0)
+            self.r_beat[ident] = 0
+            self.outstanding -= 1
+            self.results["okay" if forwarded else "slverr"] += 1
+        else:
+            self.r_beat[ident] = beat + 1
+
+    def check_b(self):
+        ident = value(self.sig["bid"])
+        queue = self.writes.get(ident)
+        if not queue:
+            self.env.fail(f"{self.prefix} B for ID {ident} with no write outstanding")
+            return
+        request = queue.pop(0)
+        forwarded = request["addr"] in self.env.forwarded
+        resp = value(self.sig["bresp"])
+        if resp != (OKAY if forwarded else SLVERR):
+            self.env.fail(f"{self.prefix} B ID {ident} resp {resp} for "
+                          f"{'forwarded' if forwarded else 'refused'} write")
+        if self.w_done <= request["index"]:
+            self.env.fail(f"{self.prefix} B ID {ident} before its last W beat")
+        self.outstanding -= 1
+        self.results["okay" if forwarded else "slverr"] += 1
+
+    def drive(self, cycle):
+        if self.ar_current is None and self.rng.random() < self.read_rate:
+            self.ar_current = self.new_request()
+        self.drive_request("ar", self.ar_current)
+        if self.aw_current is None and self.rng.random() < self.write_rate:
+            self.start_write(cycle)
+        self.drive_request("aw", self.aw_current)
+
+        # W may lead its AW, or follow it by w_delay cycles when that is set
+        if self.w_current is None and self.w_bursts:
+            burst = self.w_bursts[0]
+            if cycle >= burst["w_start"] and self.rng.random() < 0.9:
+                last = int(self.w_beat == burst["len"])
+                self.w_current = (write_data(burst["addr"], self.w_beat),
+                                  burst.setdefault("strb", self.rng.getrandbits(64)), last)
+        if self.w_current is None:
+            self.sig["wvalid"].value = 0
+        else:
+            self.sig["wvalid"].value = 1
+            self.sig["wdata"].value = self.w_current[0]
+            self.sig["wstrb"].value = self.w_current[1]
+            self.sig["wlast"].value = self.w_current[2]
+        self.r_ready = int(self.rng.random() < self.ready_rate)
+        self.b_ready = int(self.rng.random() < self.ready_rate)
+        self.sig["rready"].value = self.r_ready
+        self.sig["bready"].value = self.b_ready
+
+
+# -----------------------------------------------------------------------------
+# BIST port
+# -----------------------------------------------------------------------------
+class Bist:
+    """Stands in for issue: single-beat reads and writes with one ID each."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.rng = random.Random(env.seed * 37 + 5)
+        self.rate = 0.0
+        self.read_only = None
+        self.reset()
+
+    def reset(self):
+        self.free_reads = list(range(READ_IDS))
+        self.free_writes = list(range(WRITE_IDS))
+        self.reads = {}
+        self.writes = {}
+        self.ar_current = None
+        self.aw_current = None
+        self.returned = 0
+
+    def idle(self):
+        self.dut.bist_ar_valid.value = 0
+        self.dut.bist_aw_valid.value = 0
+        self.dut.bist_w_valid.value = 0
+        self.dut.bist_r_ready.value = 1
+        self.dut.bist_b_ready.value = 1
+
+    def forget(self):
+        self.reset()
+
+    def sample(self):
+        dut = self.dut
+        if self.ar_current is not None and value(dut.bist_ar_ready):
+            ident, addr = self.ar_current
+            self.reads[ident] = addr
+            self.env.requests[addr] = (SRC_BIST, {"id": ident, "addr": addr})
+            self.ar_current = None
+        aw_ready = value(dut.bist_aw_ready)
+        if aw_ready != value(dut.bist_w_ready):
+            self.env.fail("BIST AW and W ready differ")
+        if self.aw_current is not None and aw_ready:
+            ident, addr, data, check = self.aw_current
+            self.writes[ident] = addr
+            self.env.requests[addr] = (SRC_BIST, {"id": ident, "addr": addr, "data": data,
+                                                  "check": check})
+            self.aw_current = None
+        if value(dut.bist_r_valid):
+            ident = value(dut.bist_r_id)
+            if ident not in self.reads:
+                self.env.fail(f"BIST R for ID {ident} not outstanding")
+            else:
+                addr = self.reads.pop(ident)
+                if value(dut.bist_r_data) != read_data(addr, 0) \
+                        or value(dut.bist_r_check) != read_check(addr, 0) \
+                        or value(dut.bist_r_resp) != OKAY or value(dut.bist_r_last) != 1:
+                    self.env.fail(f"BIST R ID {ident} data, check, resp or last differs")
+                self.free_reads.append(ident)
+                self.returned += 1
+        if value(dut.bist_b_valid):
+            ident = value(dut.bist_b_id)
+            if ident not in self.writes:
+                self.env.fail(f"BIST B for ID {ident} not outstanding")
+            else:
+                self.writes.pop(ident)
+                self.free_writes.append(ident)
+                self.returned += 1
+
+    def drive(self):
+        dut = self.dut
+        reads = self.read_only is not False
+        writes = self.read_only is not True
+        if reads and self.ar_current is None and self.free_reads \
+                and self.rng.random() < self.rate:
+            ident = self.free_reads.pop(self.rng.randrange(len(self.free_reads)))
+            self.ar_current = (ident, self.env.unique_address())
+        if writes and self.aw_current is None and self.free_writes \
+                and self.rng.random() < self.rate:
+            ident = self.free_writes.pop(self.rng.randrange(len(self.free_writes)))
+            self.aw_current = (ident, self.env.unique_address(), self.rng.getrandbits(512),
+                               self.rng.getrandbits(64))
+        if self.ar_current is None:
+            dut.bist_ar_valid.value = 0
+        else:
+            dut.bist_ar_valid.value = 1
+            dut.bist_ar_id.value = self.ar_current[0]
+            dut.bist_ar_addr.value = self.ar_current[1]
+        if self.aw_current is None:
+            dut.bist_aw_valid.value = 0
+            dut.bist_w_valid.value = 0
+        else:
+            dut.bist_aw_valid.value = 1
+            dut.bist_w_valid.value = 1
+            dut.bist_aw_id.value = self.aw_current[0]
+            dut.bist_aw_addr.value = self.aw_current[1]
+            dut.bist_w_data.value = self.aw_current[2]
+            dut.bist_w_check.value = self.aw_current[3]
+        dut.bist_r_ready.value = 1
+        dut.bist_b_ready.value = 1
+
+    def outstanding(self):
+        return len(self.reads) + len(self.writes)
+
+
+# -----------------------------------------------------------------------------
+# Controller
+# -----------------------------------------------------------------------------
+class Controller:
+    """Reorders across IDs, interleaves read beats and stalls every channel."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.rng = random.Random(env.seed * 41 + 7)
+        self.ready_rate = {"ar": 0.7, "aw": 0.7, "w": 0.8}
+        self.latency = (4, 40)
+        self.write_latency = None
+        self.response_rate = 0.8
+        self.reset()
+
+    def reset(self):
+        self.reads = {}
+        self.writes = {}
+        self.aw_waiting = []
+        self.w_bursts = []
+        self.w_beats = []
+        self.r_current = None
+        self.b_current = None
+        self.strays = []
+        self.outstanding_mission = 0
+        self.outstanding_bist = 0
+        self.accepted = {"read": 0, "write": 0}
+        self.ready = {"ar": 0, "aw": 0, "w": 0}
+
+    def idle(self):
+        dut = self.dut
+        for name in ["arready", "awready", "wready", "rvalid", "bvalid"]:
+            getattr(dut, "ddr_axi_" + name).value = 0
+
+    def check_request(self, kind, ident, fields):
+        source = ident >> 7
+        local = ident & 0x7F
+        addr = fields["addr"]
+        if addr not in self.env.requests:
+            if not self.env.foreign_masters:
+                self.env.fail(f"controller {kind} for unknown address 0x{addr:x}")
+            self.env.forwarded.add(addr)
+            return None
+        origin, request = self.env.requests[addr]
+        if origin != source:
+            self.env.fail(f"controller {kind} 0x{addr:x} source {source}, sent by {origin}")
+        if source == SRC_BIST:
+            expected = {"len": 0, "size": 6, "burst": INCR, "lock": 0, "cache": 0, "prot": 0,
+                        "qos": 0, "user": 1}
+            if local != request["id"]:
+                self.env.fail(f"controller {kind} BIST ID {local}, expected {request['id']}")
+        else:
+            expected = dict(request)
+            expected["user"] = 0
+            if local != request["id"]:
+                self.env.fail(f"controller {kind} local ID {local}, expected {request['id']}")
+        for field, seen in fields.items():
+            if field != "addr" and seen != expected[field]:
+                self.env.fail(f"controller {kind} 0x{addr:x} field {field} {seen}, "
+                              f"expected {expected[field]}")
+        self.env.forwarded.add(addr)
+        return request
+
+    def request_fields(self, channel):
+        dut = self.dut
+        fields = {}
+        for field in ["addr", "len", "size", "burst", "lock", "cache", "prot", "qos", "user"]:
+            fields[field] = value(getattr(dut, f"ddr_axi_{channel}{field}"))
+        return value(getattr(dut, f"ddr_axi_{channel}id")), fields
+
+    def sample(self, cycle):
+        dut = self.dut
+        if self.ready["ar"] and value(dut.ddr_axi_arvalid):
+            ident, fields = self.request_fields("ar")
+            self.check_request("AR", ident, fields)
+            self.accepted["read"] += 1
+            self.reads.setdefault(ident, []).append(
+                {"addr": fields["addr"], "len": fields["len"], "beat": 0,
+                 "due": cycle + self.rng.randint(*self.latency)})
+            self.count(ident, 1)
+        if self.ready["aw"] and value(dut.ddr_axi_awvalid):
+            ident, fields = self.request_fields("aw")
+            self.check_request("AW", ident, fields)
+            self.accepted["write"] += 1
+            self.aw_waiting.append({"id": ident, "addr": fields["addr"], "len": fields["len"]})
+            self.count(ident, 1)
+        if self.ready["w"] and value(dut.ddr_axi_wvalid):
+            self.w_beats.append((value(dut.ddr_axi_wdata), value(dut.ddr_axi_wstrb),
+                                 value(dut.ddr_axi_wlast), value(dut.ddr_axi_wuser)))
+            if self.w_beats[-1][2]:
+                self.w_bursts.append(self.w_beats)
+                self.w_beats = []
+        while self.aw_waiting and self.w_bursts:
+            self.complete_write(self.aw_waiting.pop(0), self.w_bursts.pop(0), cycle)
+        if self.r_current is not None and value(dut.ddr_axi_rready):
+            self.r_done()
+        if self.b_current is not None and value(dut.ddr_axi_bready):
+            self.b_done()
+
+    def count(self, ident, step):
+        if ident >> 7 == SRC_BIST:
+            self.outstanding_bist += step
+        else:
+            self.outstanding_mission += step
+
+    def complete_write(self, write, beats, cycle):
+        addr = write["addr"]
+        origin, request = self.env.requests.get(addr, (None, None))
+        if len(beats) != write["len"] + 1:
+            self.env.fail(f"controller W burst of 0x{addr:x} has {len(beats)} beats, "
+                          f"AW len {write['len']}")
+        for beat, (data, strb, last, user) in enumerate(beats):
+            if origin == SRC_BIST:
+                expected = (request["data"], (1 << 64) - 1, 1, request["check"])
+            elif origin is not None:
+                expected = (write_data(addr, beat), request["strb"],
+                            int(beat == write["len"]), 0)
+            elif self.env.foreign_masters:
+                expected = (data, strb, int(beat == write["len"]), 0)
+            else:
+                expected = None
+            if (data, strb, last, user) != expected:
+                self.env.fail(f"controller W beat {beat} of 0x{addr:x} differs")
+                break
+        self.writes.setdefault(write["id"], []).append(
+            {"addr": addr, "due": cycle + self.rng.randint(*(self.write_latency or self.latency))})
+
+    def r_done(self):
+        ident, entry = self.r_current
+        self.r_current = None
+        if entry is None:
+            return
+        if entry["beat"] == entry["len"]:
+            self.reads[ident].pop(0)
+            if not self.reads[ident]:
+                del self.reads[ident]
+            self.count(ident, -1)
+        else:
+            entry["beat"] += 1
+
+    def b_done(self):
+        ident, entry = self.b_current
+        self.b_current = None
+        if entry is None:
+            return
+        self.writes[ident].pop(0)
+        if not self.writes[ident]:
+            del self.writes[ident]
+        self.count(ident, -1)
+
+    def inject(self, channel, ident):
+        self.strays.append((channel, ident))
+
+    def drive(self, cycle):
+        dut = self.dut
+        for channel in ["ar", "aw", "w"]:
+            self.ready[channel] = int(self.rng.random() < self.ready_rate[channel])
+        dut.ddr_axi_arready.value = self.ready["ar"]
+        dut.ddr_axi_awready.value = self.ready["aw"]
+        dut.ddr_axi_wready.value = self.ready["w"]
+
+        # Read beats: any ID whose oldest burst is due, beat by beat
+        if self.r_current is None and self.strays and self.strays[0][0] == "r":
+            self.r_current = (self.strays.pop(0)[1], None)
+        if self.r_current is None and self.rng.random() < self.response_rate:
+            due = [i for i, q in self.reads.items() if q[0]["due"] <= cycle]
+            if due:
+                ident = self.rng.choice(due)
+                self.r_current = (ident, self.reads[ident][0])
+        if self.r_current is None:
+            dut.ddr_axi_rvalid.value = 0
+        else:
+            ident, entry = self.r_current
+            dut.ddr_axi_rvalid.value = 1
+            dut.ddr_axi_rid.value = ident
+            if entry is None:
+                dut.ddr_axi_rdata.value = 0
+                dut.ddr_axi_ruser.value = 0
+                dut.ddr_axi_rresp.value = OKAY
+                dut.ddr_axi_rlast.value = 1
+            else:
+                dut.ddr_axi_rdata.value = read_data(entry["addr"], entry["beat"])
+                dut.ddr_axi_ruser.value = read_check(entry["addr"], entry["beat"])
+                dut.ddr_axi_rresp.value = OKAY
+                dut.ddr_axi_rlast.value = int(entry["beat"] == entry["len"])
+
+        if self.b_current is None and self.strays and self.strays[0][0] == "b":
+            self.b_current = (self.strays.pop(0)[1], None)
+        if self.b_current is None and self.rng.random() < self.response_rate:
+            due = [i for i, q in self.writes.items() if q[0]["due"] <= cycle]
+            if due:
+                ident = self.rng.choice(due)
+                self.b_current = (ident, self.writes[ident][0])
+        if self.b_current is None:
+            dut.ddr_axi_bvalid.value = 0
+        else:
+            dut.ddr_axi_bvalid.value = 1
+            dut.ddr_axi_bid.value = self.b_current[0]
+            dut.ddr_axi_bresp.value = OKAY
+
+
+# -----------------------------------------------------------------------------
+# Environment
+# -----------------------------------------------------------------------------
+class Env:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.errors = []
+        self.requests = {}
+        self.forwarded = set()
+        self.next_page = 1
+        self.masters = [Master(self, 0), Master(self, 1)]
+        self.bist = Bist(self)
+        self.ctrl = Controller(self)
+        self.mode = MODE_ONLINE
+        self.modes = [MODE_ONLINE, MODE_ONLINE]
+        self.held = {}
+        self.run_active = 0
+        self.soft_reset = 0
+        self.waits = {}
+        self.wait_max = {}
+        self.stray_events = 0
+        self.fatal_events = 0
+        self.drained_checked = 0
+        self.foreign_masters = False
+
+    def fail(self, message):
+        if len(self.errors) < 20:
+            self.dut._log.error("cycle %d: %s", self.cycle, message)
+        self.errors.append(message)
+
+    def unique_address(self):
+        self.next_page += 1
+        return (self.next_page << 12) & ((1 << 40) - 1)
+
+    async def start(self, weights=(1, 1)):
+        dut = self.dut
+        self.modes = [self.mode, self.mode]
+        cocotb.start_soon(Clock(dut.clk, 3125, unit="ps", period_high=1562).start())
+        dut.cfg_mode.value = self.mode
+        dut.cfg_weight_tm.value = weights[0]
+        dut.cfg_weight_cpu.value = weights[1]
+        dut.cfg_share.value = 32
+        dut.run_start.value = 0
+        dut.run_active.value = 0
+        dut.soft_reset.value = 0
+        for master in self.masters:
+            master.idle()
+            master.r_ready = 0
+            master.b_ready = 0
+        self.bist.idle()
+        self.ctrl.idle()
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def set_weights(self, tm, cpu):
+        self.dut.cfg_weight_tm.value = tm
+        self.dut.cfg_weight_cpu.value = cpu
+
+    # Waiting heads count the cycles that the bound counts
+    def measure_waits(self):
+        dut = self.dut
+        offline = self.modes[-1] == MODE_OFFLINE
+        counted = {
+            "ar": value(dut.ddr_axi_arready) or offline,
+            "aw": (value(dut.ddr_axi_awready) and value(dut.probe_worder_room)) or offline,
+            "aw_any_room": value(dut.ddr_axi_awready) or offline,
+        }
+        for channel in ["ar", "aw", "aw_any_room"]:
+            probe = channel[:2]
+            waiting = value(getattr(dut, f"probe_{probe}_waiting"))
+            granted = value(getattr(dut, f"probe_{probe}_grant"))
+            held = value(getattr(dut, f"probe_{probe}_held"))
+            for port in range(2):
+                key = (channel, port)
+                if (held >> port) & 1 and channel == probe:
+                    self.held[key] = self.held.get(key, 0) + 1
+                if not (waiting >> port) & 1:
+                    self.waits[key] = 0
+                    continue
+                if (granted >> port) & 1:
+                    self.wait_max[key] = max(self.wait_max.get(key, 0), self.waits.get(key, 0))
+                    self.waits[key] = 0
+                elif counted[channel]:
+                    self.waits[key] = self.waits.get(key, 0) + 1
+
+    async def step(self):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+        for master in self.active_masters():
+            master.sample(self.cycle)
+        self.bist.sample()
+        self.ctrl.sample(self.cycle)
+        self.measure_waits()
+        if value(dut.ev_stray):
+            self.stray_events += 1
+        if value(dut.run_fatal):
+            self.fatal_events += 1
+            if value(dut.run_fatal_code) != ERR_STRAY:
+                self.fail(f"fatal code {value(dut.run_fatal_code)}")
+        if value(dut.run_mission_drained):
+            self.drained_checked += 1
+            if self.modes[-2] != MODE_OFFLINE:
+                self.fail("mission_drained high outside offline mode")
+            if self.ctrl.outstanding_mission or self.mission_requests_at_controller():
+                self.fail("mission_drained high with mission transactions at the controller")
+        for name in ["violation_count", "ev_violation", "ev_outside", "drain_busy",
+                     "windows_closed"]:
+            if value(getattr(dut, name)):
+                self.fail(f"{name} is not zero")
+        dut.soft_reset.value = self.soft_reset
+        self.soft_reset = 0
+        dut.cfg_mode.value = self.mode
+        self.modes = [self.modes[-1], self.mode]
+        dut.run_active.value = self.run_active
+        for master in self.active_masters():
+            master.drive(self.cycle)
+        self.bist.drive()
+        self.ctrl.drive(self.cycle)
+
+    def active_masters(self):
+        return [] if self.foreign_masters else self.masters
+
+    def mission_requests_at_controller(self):
+        dut = self.dut
+        for channel in ["ar", "aw"]:
+            if value(getattr(dut, f"ddr_axi_{channel}valid")) \
+                    and value(getattr(dut, f"ddr_axi_{channel}id")) >> 7 != SRC_BIST:
+                return True
+        return False
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    def stop_traffic(self):
+        for master in self.masters:
+            master.read_rate = 0.0
+            master.write_rate = 0.0
+        self.bist.rate = 0.0
+
+    async def drain(self, limit=20000):
+        self.stop_traffic()
+        for _ in range(limit):
+            await self.step()
+            busy = any(m.outstanding or m.ar_current or m.aw_current or m.w_bursts
+                       for m in self.masters)
+            if not busy and not self.bist.outstanding() and not self.bist.ar_current \
+                    and not self.bist.aw_current and not self.ctrl.outstanding_bist \
+                    and not self.ctrl.outstanding_mission:
+                await self.run(20)
+                return
+        state = [(m.prefix, m.outstanding, m.ar_current is not None, m.aw_current is not None,
+                  len(m.w_bursts), {k: len(v) for k, v in m.reads.items() if v},
+                  {k: len(v) for k, v in m.writes.items() if v}) for m in self.masters]
+        self.fail(f"traffic did not drain: masters {state}, BIST {self.bist.outstanding()}, "
+                  f"controller reads {self.ctrl.reads} writes {self.ctrl.writes} "
+                  f"aw {len(self.ctrl.aw_waiting)} w {len(self.ctrl.w_bursts)}")
+
+    def finish(self, label):
+        for key, worst in sorted(self.wait_max.items()):
+            if key[0] not in ("ar", "aw"):
+                continue
+            self.dut._log.info("%s: longest %s wait of %s port: %d counted cycles", label,
+                               key[0].upper(), PORTS[key[1]], worst)
+            if self.held.get(key):
+                self.dut._log.info("%s: %s head of %s held for %d cycles by a full local "
+                                   "queue or its ID limit", label, key[0].upper(),
+                                   PORTS[key[1]], self.held[key])
+            if worst > WAIT_BOUND:
+                self.fail(f"{key[0].upper()} wait of {PORTS[key[1]]} {worst} > {WAIT_BOUND}")
+        for index, master in enumerate(self.masters):
+            self.dut._log.info("%s: %s responses %s", label, PORTS[index], master.results)
+        if self.errors:
+            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def pass_through(dut):
+    """Online traffic of every burst type and length with BIST traffic mixed in."""
+    env = Env(dut, seed=11)
+    await env.start(weights=(2, 3))
+    for master in env.masters:
+        master.read_rate = 0.05
+        master.write_rate = 0.05
+    env.bist.rate = 0.1
+    await env.run(4000)
+    await env.drain()
+    for master in env.masters:
+        if master.results["okay"] < 100 or master.results["slverr"]:
+            env.fail(f"{master.prefix} results {master.results}")
+    if env.stray_events or value(dut.stray_count):
+        env.fail("stray responses counted without strays")
+    env.finish("pass_through")
+
+
+@cocotb.test()
+async def offline_drain(dut):
+    """Switch to offline with mission transactions in flight."""
+    env = Env(dut, seed=12)
+    await env.start()
+    env.ctrl.latency = (60, 120)
+    for master in env.masters:
+        master.read_rate = 0.08
+        master.write_rate = 0.08
+    await env.run(300)
+    if env.ctrl.outstanding_mission == 0:
+        env.fail("no mission transaction in flight at the mode switch")
+    env.mode = MODE_OFFLINE
+    await env.run(4)
+
+    # Offline, the BIST waits for run_active
+    env.bist.rate = 1.0
+    for _ in range(100):
+        await env.step()
+        if value(dut.bist_ar_ready) or value(dut.bist_aw_ready):
+            env.fail("BIST granted offline without run_active")
+            break
+    env.bist.rate = 0.0
+    drained_at = None
+    for _ in range(2000):
+        await env.step()
+        if value(dut.run_mission_drained):
+            drained_at = env.cycle
+            break
+    if drained_at is None:
+        env.fail("mission_drained never rose in offline mode")
+    # BIST owns the channel once run_active is set, missions keep getting SLVERR
+    env.run_active = 1
+    env.bist.rate = 0.6
+    await env.run(1000)
+    env.run_active = 0
+    await env.drain()
+    if not env.bist.returned:
+        env.fail("no BIST traffic in offline mode")
+    for master in env.masters:
+        if master.results["slverr"] < 20:
+            env.fail(f"{master.prefix} saw only {master.results['slverr']} SLVERR")
+    if env.drained_checked < 100:
+        env.fail("mission_drained was hardly high")
+    for master in env.masters:
+        dut._log.info("offline_drain: %s local and controller R beats interleaved: %d",
+                      master.prefix, master.interleaved)
+        if not master.interleaved:
+            env.fail(f"{master.prefix} never saw local and controller R beats interleaved")
+    env.finish("offline_drain")
+
+
+@cocotb.test()
+async def mixed_errors_one_id(dut):
+    """Local SLVERR and forwarded responses interleaved on one ID of each port."""
+    env = Env(dut, seed=13)
+    await env.start(weights=(4, 1))
+    env.ctrl.latency = (20, 90)
+    for master in env.masters:
+        master.ids = [5]
+        master.read_rate = 0.5
+        master.write_rate = 0.5
+        master.short = True
+    for _ in range(40):
+        if env.mode == MODE_OFFLINE:
+            env.mode = env.rng.choice([MODE_ONLINE, MODE_DIAG])
+        else:
+            env.mode = MODE_OFFLINE
+        await env.run(env.rng.randint(10, 60))
+    env.mode = MODE_ONLINE
+    await env.drain()
+    for master in env.masters:
+        if master.results["okay"] < 30 or master.results["slverr"] < 30:
+            env.fail(f"{master.prefix} results {master.results}")
+    env.finish("mixed_errors_one_id")
+
+
+@cocotb.test()
+async def stray_responses(dut):
+    """Responses with unused sources or IDs not outstanding, on every source."""
+    env = Env(dut, seed=14)
+    await env.start()
+    env.bist.rate = 0.2
+    for master in env.masters:
+        master.ids = [1, 2]
+        master.read_rate = 0.2
+        master.write_rate = 0.2
+        master.short = True
+    env.bist.free_reads.remove(127)
+    env.bist.free_writes.remove(63)
+    await env.run(200)
+    strays = [
+        ("r", (SRC_BIST << 7) | 127), ("b", (SRC_BIST << 7) | 100),
+        ("b", (SRC_BIST << 7) | 63), ("r", (SRC_TM << 7) | 9),
+        ("b", (SRC_TM << 7) | 0x10 | 1), ("r", (SRC_CPU << 7) | 12),
+        ("b", (SRC_CPU << 7) | 3), ("r", (3 << 7) | 1), ("b", (3 << 7) | 2),
+    ]
+    for channel, ident in strays:
+        env.ctrl.inject(channel, ident)
+        await env.run(30)
+    await env.drain()
+    if value(dut.stray_count) != len(strays):
+        env.fail(f"stray_count {value(dut.stray_count)}, expected {len(strays)}")
+    if env.stray_events != len(strays) or env.fatal_events != len(strays):
+        env.fail(f"stray events {env.stray_events}, fatal pulses {env.fatal_events}")
+    env.finish("stray_responses")
+
+
+@cocotb.test()
+async def bist_soft_reset(dut):
+    """Soft reset with BIST reads and writes in flight under mission traffic."""
+    env = Env(dut, seed=15)
+    await env.start()
+    env.ctrl.latency = (40, 100)
+    env.bist.rate = 0.7
+    for master in env.masters:
+        master.read_rate = 0.2
+        master.write_rate = 0.2
+        master.short = True
+    await env.run(300)
+    in_flight = env.bist.outstanding()
+    if in_flight < 20:
+        env.fail(f"only {in_flight} BIST IDs in flight before the soft reset")
+    env.soft_reset = 1
+    await env.step()
+    env.bist.rate = 0.0
+    await env.step()
+    env.bist.forget()
+    busy_cycles = 0
+    for _ in range(3000):
+        await env.step()
+        busy = value(dut.soft_reset_busy)
+        if busy:
+            busy_cycles += 1
+            if value(dut.bist_ar_ready) or value(dut.bist_aw_ready):
+                env.fail("BIST port ready during soft reset busy")
+        elif env.ctrl.outstanding_bist:
+            env.fail("soft reset busy dropped with BIST responses outstanding")
+            break
+        else:
+            break
+        env.bist.rate = 0.7 if env.rng.random() < 0.5 else 0.0
+    if busy_cycles < 10:
+        env.fail(f"soft reset busy for only {busy_cycles} cycles")
+    env.bist.rate = 0.5
+    await env.run(600)
+    await env.drain()
+    if value(dut.stray_count):
+        env.fail("responses after the soft reset counted as stray")
+    for master in env.masters:
+        if master.results["okay"] < 20:
+            env.fail(f"{master.prefix} mission traffic stalled: {master.results}")
+    env.finish("bist_soft_reset")
+
+
+@cocotb.test()
+async def block_reset(dut):
+    """Block reset in mid-traffic, then a transfer on every port in the first cycle."""
+    env = Env(dut, seed=16)
+    await env.start()
+    env.bist.rate = 0.5
+    for master in env.masters:
+        master.read_rate = 0.4
+        master.write_rate = 0.4
+        master.short = True
+    await env.run(400)
+    dut.rst_n.value = 0
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+        for name in RESET_LOW:
+            if value(getattr(dut, name)):
+                env.fail(f"{name} high during reset")
+    for master in env.masters:
+        master.reset()
+    env.bist.reset()
+    env.ctrl.reset()
+    env.requests.clear()
+    env.forwarded.clear()
+
+    # First cycle after reset: requests on every input, responses offered
+    for master in env.masters:
+        request = master.new_request()
+        master.ar_current = request
+        master.drive_request("ar", request)
+        master.start_write(env.cycle + 10)
+        master.drive_request("aw", master.aw_current)
+        master.sig["wvalid"].value = 0
+    env.bist.rate = 1.0
+    env.bist.drive()
+    env.ctrl.idle()
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    for name in ["tm_axi_arready", "tm_axi_awready", "tm_axi_wready", "cpu_axi_arready",
+                 "cpu_axi_awready", "cpu_axi_wready", "ddr_axi_rready", "ddr_axi_bready",
+                 "bist_ar_ready", "bist_aw_ready", "bist_w_ready"]:
+        if not value(getattr(dut, name)):
+            env.fail(f"{name} low in the first cycle after reset")
+    env.cycle += 1
+    for master in env.masters:
+        master.sample(env.cycle)
+        master.read_rate = 0.4
+        master.write_rate = 0.4
+        master.short = True
+    env.bist.sample()
+    env.bist.rate = 0.5
+    for master in env.masters:
+        master.drive(env.cycle)
+    env.bist.drive()
+    env.ctrl.drive(env.cycle)
+    await env.run(800)
+    await env.drain()
+    for master in env.masters:
+        if master.results["okay"] < 20:
+            env.fail(f"{master.prefix} traffic after reset: {master.results}")
+    env.finish("block_reset")
+
+
+@cocotb.test()
+async def delayed_write_data(dut):
+    """Traffic manager holds W back after AW while the CPU writes."""
+    env = Env(dut, seed=17)
+    await env.start(weights=(4, 4))
+    env.ctrl.ready_rate = {"ar": 0.9, "aw": 0.9, "w": 0.9}
+    tm, cpu = env.masters
+    tm.write_rate = 0.3
+    tm.w_delay = 60
+    tm.short = True
+    cpu.short = True
+    cpu.write_rate = 1.0
+    cpu.read_rate = 0.5
+    env.bist.rate = 0.8
+    await env.run(2500)
+    await env.drain()
+    if ("aw", 1) not in env.wait_max:
+        env.fail("no CPU AW wait measured")
+
+    # Held-back W beats of the traffic manager must not fill the write-order
+    # queue, so the CPU bound holds even counting cycles without queue room.
+    worst = env.wait_max.get(("aw_any_room", 1), 0)
+    dut._log.info("delayed_write_data: longest CPU AW wait with any queue state: %d", worst)
+    if worst > WAIT_BOUND:
+        env.fail(f"CPU AW waited {worst} cycles with the controller ready")
+    env.finish("delayed_write_data")
+
+
+@cocotb.test()
+async def grant_wait_bound(dut):
+    """Both ports and the BIST saturating, longest grant wait against the bound."""
+    env = Env(dut, seed=18)
+    await env.start(weights=(4, 1))
+    env.ctrl.ready_rate = {"ar": 0.6, "aw": 0.6, "w": 0.9}
+    env.ctrl.latency = (4, 20)
+    for master in env.masters:
+        master.read_rate = 1.0
+        master.write_rate = 1.0
+        master.short = True
+        master.ready_rate = 1.0
+    env.bist.rate = 1.0
+    for weights in [(4, 1), (1, 4), (4, 4), (3, 2)]:
+        env.set_weights(*weights)
+        await env.run(800)
+    await env.drain()
+    for channel in ["ar", "aw"]:
+        for port in range(2):
+            if (channel, port) not in env.wait_max:
+                env.fail(f"no {channel.upper()} wait measured on {PORTS[port]}")
+    env.finish("grant_wait_bound")
+
+
+@cocotb.test()
+async def bist_streaming(dut):
+    """Offline BIST reads, then writes, against a controller that is always ready."""
+    env = Env(dut, seed=19)
+    env.mode = MODE_OFFLINE
+    await env.start()
+    env.run_active = 1
+    env.ctrl.ready_rate = {"ar": 1.0, "aw": 1.0, "w": 1.0}
+    env.ctrl.latency = (80, 80)
+    env.ctrl.write_latency = (40, 40)
+    env.ctrl.response_rate = 1.0
+    env.bist.rate = 1.0
+    for channel in ["read", "write"]:
+        env.bist.read_only = channel == "read"
+        await env.run(200)
+        before = dict(env.ctrl.accepted)
+        await env.run(2000)
+        rate = (env.ctrl.accepted[channel] - before[channel]) / 2000
+        dut._log.info("bist_streaming: %s bursts accepted per cycle: %.3f", channel, rate)
+        if rate < 0.9:
+            env.fail(f"BIST {channel} rate {rate:.3f} below 0.9 bursts a cycle")
+    env.run_active = 0
+    await env.drain()
+    env.finish("bist_streaming")
+
+
+@cocotb.test()
+async def axi_master_ports(dut):
+    """cocotbext-axi masters on both mission ports, reads checked against the controller."""
+    from cocotbext.axi import AxiBus, AxiMaster
+
+    env = Env(dut, seed=20)
+    await env.start()
+    env.foreign_masters = True
+    axi = [AxiMaster(AxiBus.from_prefix(dut, prefix), dut.clk, dut.rst_n, reset_active_level=False)
+           for prefix in PORTS]
+
+    async def clocked():
+        while True:
+            await env.step()
+
+    ticker = cocotb.start_soon(clocked())
+    checked = 0
+    for index, port in enumerate(axi):
+        for burst in range(4):
+            addr = (0x100000 * (index + 1)) + burst * 0x1000
+            length = 64 * (burst + 1)
+            # Cycle watchdog: a lost response must fail the test, not hang it
+            write = await with_timeout(port.write(addr, bytes(range(256)) * (length // 256 + 1)),
+                                       WATCHDOG_NS, "ns")
+            if write.resp != OKAY:
+                env.fail(f"{PORTS[index]} write resp {write.resp}")
+            read = await with_timeout(port.read(addr, length), WATCHDOG_NS, "ns")
+            expected = b"".join(read_data(addr, beat).to_bytes(64, "little")
+                                for beat in range(length // 64))
+            if read.resp != OKAY or read.data != expected:
+                env.fail(f"{PORTS[index]} read of 0x{addr:x} differs from the controller's data")
+            checked += 1
+    ticker.cancel()
+    dut._log.info("axi_master_ports: %d writes and reads through cocotbext-axi", checked)
+    if checked != 8:
+        env.fail(f"only {checked} of 8 bursts checked")
+    env.finish("axi_master_ports")

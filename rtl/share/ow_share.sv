@@ -1,0 +1,641 @@
+// ============================================================================
+// ow_share.sv : mission and BIST sharing of the controller port
+// ============================================================================
+
+module ow_share
+  import ow_pkg::*;
+  import ow_share_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          ow_cfg_if.unit        cfg,
+          ow_run_if.share       run,
+          ow_share_ctl_if.share ctl,
+          ow_bist_axi_if.slave  bist,
+          ow_fwdec_if.share     fwdec,
+          ow_axi_if.slave       tm,
+          ow_axi_if.slave       cpu,
+          ow_axi_if.master      ddr
+);
+
+  // ==========================================================================
+  // Mode
+  // ==========================================================================
+  logic                           offline;
+  logic                           bist_flush;
+  logic                           bist_allowed;
+  logic [PORTS-1:0]               refuse;
+  logic [PORTS-1:0][WEIGHT_W-1:0] weight;
+
+  assign offline      = cfg.mode == MODE_OFFLINE;
+  assign bist_allowed = rst_n && !bist_flush && (!offline || run.run_active);
+  assign refuse       = {PORTS{offline}};
+  assign weight       = {cfg.weight_cpu, cfg.weight_tm};
+
+  // ==========================================================================
+  // Mission ports
+  // ==========================================================================
+  logic         [PORTS-1:0]                      ar_valid;
+  mission_req_t [PORTS-1:0]                      ar_head;
+  logic         [PORTS-1:0]                      ar_grant;
+  logic         [PORTS-1:0]                      aw_present;
+  logic         [PORTS-1:0]                      aw_valid;
+  mission_req_t [PORTS-1:0]                      aw_head;
+  logic         [PORTS-1:0]                      aw_grant;
+  dispose_t     [PORTS-1:0]                      aw_dispose;
+  logic         [PORTS-1:0]                      w_valid;
+  logic         [PORTS-1:0]                      w_ready;
+  mission_w_t   [PORTS-1:0]                      w_beat;
+  logic         [PORTS-1:0]                      local_w_done;
+  logic         [PORTS-1:0][   LOCAL_SLOT_W-1:0] local_w_slot;
+  logic         [PORTS-1:0]                      r_valid;
+  logic         [PORTS-1:0]                      r_ready;
+  mission_r_t   [PORTS-1:0]                      r_beat;
+  logic         [PORTS-1:0]                      b_valid;
+  logic         [PORTS-1:0]                      b_ready;
+  mission_b_t   [PORTS-1:0]                      b_beat;
+  logic         [PORTS-1:0][       CREDIT_W-1:0] w_credit;
+  logic         [PORTS-1:0][DISPOSE_COUNT_W-1:0] dispose_count;
+
+  ow_share_port u_port_tm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .axi          (tm),
+      .ar_valid     (ar_valid[PORT_TM]),
+      .ar_head      (ar_head[PORT_TM]),
+      .ar_grant     (ar_grant[PORT_TM]),
+      .aw_present   (aw_present[PORT_TM]),
+      .aw_valid     (aw_valid[PORT_TM]),
+      .aw_head      (aw_head[PORT_TM]),
+      .aw_grant     (aw_grant[PORT_TM]),
+      .aw_dispose   (aw_dispose[PORT_TM]),
+      .w_valid      (w_valid[PORT_TM]),
+      .w_ready      (w_ready[PORT_TM]),
+      .w_beat       (w_beat[PORT_TM]),
+      .local_w_done (local_w_done[PORT_TM]),
+      .local_w_slot (local_w_slot[PORT_TM]),
+      .r_valid      (r_valid[PORT_TM]),
+      .r_ready      (r_ready[PORT_TM]),
+      .r_beat       (r_beat[PORT_TM]),
+      .b_valid      (b_valid[PORT_TM]),
+      .b_ready      (b_ready[PORT_TM]),
+      .b_beat       (b_beat[PORT_TM]),
+      .w_credit     (w_credit[PORT_TM]),
+      .dispose_count(dispose_count[PORT_TM])
+  );
+
+  ow_share_port u_port_cpu (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .axi          (cpu),
+      .ar_valid     (ar_valid[PORT_CPU]),
+      .ar_head      (ar_head[PORT_CPU]),
+      .ar_grant     (ar_grant[PORT_CPU]),
+      .aw_present   (aw_present[PORT_CPU]),
+      .aw_valid     (aw_valid[PORT_CPU]),
+      .aw_head      (aw_head[PORT_CPU]),
+      .aw_grant     (aw_grant[PORT_CPU]),
+      .aw_dispose   (aw_dispose[PORT_CPU]),
+      .w_valid      (w_valid[PORT_CPU]),
+      .w_ready      (w_ready[PORT_CPU]),
+      .w_beat       (w_beat[PORT_CPU]),
+      .local_w_done (local_w_done[PORT_CPU]),
+      .local_w_slot (local_w_slot[PORT_CPU]),
+      .r_valid      (r_valid[PORT_CPU]),
+      .r_ready      (r_ready[PORT_CPU]),
+      .r_beat       (r_beat[PORT_CPU]),
+      .b_valid      (b_valid[PORT_CPU]),
+      .b_ready      (b_ready[PORT_CPU]),
+      .b_beat       (b_beat[PORT_CPU]),
+      .w_credit     (w_credit[PORT_CPU]),
+      .dispose_count(dispose_count[PORT_CPU])
+  );
+
+  // ==========================================================================
+  // Controller response stages
+  // ==========================================================================
+  logic   ddr_r_valid;
+  logic   ddr_r_ready;
+  ddr_r_t ddr_r;
+  logic   ddr_r_in_ready;
+  logic   ddr_b_valid;
+  logic   ddr_b_ready;
+  ddr_b_t ddr_b;
+  logic   ddr_b_in_ready;
+  ddr_r_t ddr_r_in;
+  ddr_b_t ddr_b_in;
+
+  assign ddr_r_in = '{
+          id: ddr.rid,
+          resp: ddr.rresp,
+          last: ddr.rlast,
+          data: ddr.rdata,
+          check: ddr.ruser
+      };
+  assign ddr_b_in = '{id: ddr.bid, resp: ddr.bresp};
+
+  ow_eb #(
+      .WIDTH($bits(ddr_r_t))
+  ) u_ddr_r_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ddr.rvalid),
+      .in_ready (ddr_r_in_ready),
+      .in_data  (ddr_r_in),
+      .out_valid(ddr_r_valid),
+      .out_ready(ddr_r_ready),
+      .out_data (ddr_r)
+  );
+
+  ow_eb #(
+      .WIDTH($bits(ddr_b_t))
+  ) u_ddr_b_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ddr.bvalid),
+      .in_ready (ddr_b_in_ready),
+      .in_data  (ddr_b_in),
+      .out_valid(ddr_b_valid),
+      .out_ready(ddr_b_ready),
+      .out_data (ddr_b)
+  );
+
+  assign ddr.rready = ddr_r_in_ready && rst_n;
+  assign ddr.bready = ddr_b_in_ready && rst_n;
+
+  // ==========================================================================
+  // Tracking
+  // ==========================================================================
+  logic [ READ_IDS-1:0]                                      bist_read_outstanding;
+  logic [WRITE_IDS-1:0]                                      bist_write_outstanding;
+  logic                                                      bist_ar_grant;
+  logic                                                      bist_aw_grant;
+
+  // Per port, R side then B side
+  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_room;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_forwarded;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_issue_seq;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_complete_seq;
+  logic [    PORTS-1:0]                                      ar_idle;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_room;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_forwarded;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_issue_seq;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_complete_seq;
+  logic [    PORTS-1:0]                                      aw_idle;
+
+  logic [    PORTS-1:0]                                      ar_forward_grant;
+  logic [    PORTS-1:0]                                      ar_local_grant;
+  logic [    PORTS-1:0]                                      aw_forward_grant;
+  logic [    PORTS-1:0]                                      aw_local_grant;
+  logic [    PORTS-1:0]                                      r_ctrl_done;
+  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    r_ctrl_done_id;
+  logic [    PORTS-1:0]                                      r_local_done;
+  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    r_local_done_id;
+  logic [    PORTS-1:0]                                      b_ctrl_done;
+  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    b_ctrl_done_id;
+  logic [    PORTS-1:0]                                      b_local_done;
+  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    b_local_done_id;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_track
+    ow_share_track u_ar_track (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .issue_valid  (ar_grant[p]),
+        .issue_id     (ar_head[p].id),
+        .issue_forward(ar_forward_grant[p]),
+        .ctrl_done    (r_ctrl_done[p]),
+        .ctrl_done_id (r_ctrl_done_id[p]),
+        .local_done   (r_local_done[p]),
+        .local_done_id(r_local_done_id[p]),
+        .room         (ar_room[p]),
+        .forwarded    (ar_forwarded[p]),
+        .issue_seq    (ar_issue_seq[p]),
+        .complete_seq (ar_complete_seq[p]),
+        .idle         (ar_idle[p])
+    );
+
+    ow_share_track u_aw_track (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .issue_valid  (aw_grant[p]),
+        .issue_id     (aw_head[p].id),
+        .issue_forward(aw_forward_grant[p]),
+        .ctrl_done    (b_ctrl_done[p]),
+        .ctrl_done_id (b_ctrl_done_id[p]),
+        .local_done   (b_local_done[p]),
+        .local_done_id(b_local_done_id[p]),
+        .room         (aw_room[p]),
+        .forwarded    (aw_forwarded[p]),
+        .issue_seq    (aw_issue_seq[p]),
+        .complete_seq (aw_complete_seq[p]),
+        .idle         (aw_idle[p])
+    );
+  end
+
+  // ==========================================================================
+  // Read requests
+  // ==========================================================================
+  logic     [PORTS-1:0] ar_request;
+  logic                 ar_last_bist;
+  logic     [PORTS-1:0] ar_seq_room;
+  logic     [PORTS-1:0] r_local_room;
+  ddr_req_t             ddr_ar;
+  logic                 ddr_ar_valid;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_ar_room
+    assign ar_seq_room[p] = ar_room[p][ar_head[p].id];
+  end
+
+  ow_share_req u_ar (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .weight         (weight),
+      .bist_valid     (bist.ar_valid),
+      .bist_id        (bist.ar_id),
+      .bist_addr      (bist.ar_addr),
+      .bist_allowed   (bist_allowed),
+      .bist_room      (1'b1),
+      .mission_valid  (ar_valid),
+      .mission_head   (ar_head),
+      .mission_refuse (refuse),
+      .local_room     (r_local_room),
+      .seq_room       (ar_seq_room),
+      .forward_room   (1'b1),
+      .bist_grant     (bist_ar_grant),
+      .forward_grant  (ar_forward_grant),
+      .local_grant    (ar_local_grant),
+      .ddr_valid      (ddr_ar_valid),
+      .ddr_ready      (ddr.arready),
+      .ddr_req        (ddr_ar),
+      .mission_request(ar_request),
+      .last_bist      (ar_last_bist)
+  );
+
+  assign ar_grant      = ar_forward_grant | ar_local_grant;
+  assign bist.ar_ready = bist_ar_grant;
+
+  assign ddr.arvalid   = ddr_ar_valid && rst_n;
+  assign ddr.arid      = ddr_ar.id;
+  assign ddr.araddr    = ddr_ar.addr;
+  assign ddr.arlen     = ddr_ar.len;
+  assign ddr.arsize    = ddr_ar.size;
+  assign ddr.arburst   = ddr_ar.burst;
+  assign ddr.arlock    = ddr_ar.lock;
+  assign ddr.arcache   = ddr_ar.cache;
+  assign ddr.arprot    = ddr_ar.prot;
+  assign ddr.arqos     = ddr_ar.qos;
+  assign ddr.aruser    = ddr_ar.raw;
+
+  // ==========================================================================
+  // Write requests
+  // ==========================================================================
+  logic     [         PORTS-1:0]                   aw_request;
+  logic                                            aw_last_bist;
+  logic     [         PORTS-1:0]                   aw_seq_room;
+  logic     [         PORTS-1:0]                   b_local_room;
+  logic     [         PORTS-1:0][LOCAL_SLOT_W-1:0] b_free_slot;
+  ddr_req_t                                        ddr_aw;
+  logic                                            ddr_aw_valid;
+  logic                                            bist_write_valid;
+  logic     [               1:0]                   bist_write_ready;
+  logic                                            worder_room;
+  logic                                            bist_data_room;
+  logic     [WORDER_COUNT_W-1:0]                   worder_count;
+  logic     [BIST_W_COUNT_W-1:0]                   bist_data_count;
+
+  // AW and W of a BIST write are taken in one cycle, so a soft reset never
+  // leaves a W beat owed to the controller.
+  ow_join #(
+      .INPUTS(2)
+  ) u_bist_write (
+      .in_valid ({bist.w_valid, bist.aw_valid}),
+      .in_ready (bist_write_ready),
+      .out_valid(bist_write_valid),
+      .out_ready(bist_aw_grant)
+  );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_aw_room
+    assign aw_seq_room[p] = aw_room[p][aw_head[p].id];
+    assign aw_dispose[p]  = '{local_answer: aw_local_grant[p], slot: b_free_slot[p]};
+  end
+
+  ow_share_req u_aw (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .weight         (weight),
+      .bist_valid     (bist_write_valid),
+      .bist_id        (bist.aw_id),
+      .bist_addr      (bist.aw_addr),
+      .bist_allowed   (bist_allowed),
+      .bist_room      (worder_room && bist_data_room),
+      .mission_valid  (aw_valid),
+      .mission_head   (aw_head),
+      .mission_refuse (refuse),
+      .local_room     (b_local_room),
+      .seq_room       (aw_seq_room),
+      .forward_room   (worder_room),
+      .bist_grant     (bist_aw_grant),
+      .forward_grant  (aw_forward_grant),
+      .local_grant    (aw_local_grant),
+      .ddr_valid      (ddr_aw_valid),
+      .ddr_ready      (ddr.awready),
+      .ddr_req        (ddr_aw),
+      .mission_request(aw_request),
+      .last_bist      (aw_last_bist)
+  );
+
+  assign aw_grant      = aw_forward_grant | aw_local_grant;
+  assign bist.aw_ready = bist_write_ready[0];
+  assign bist.w_ready  = bist_write_ready[1];
+
+  assign ddr.awvalid   = ddr_aw_valid && rst_n;
+  assign ddr.awid      = ddr_aw.id;
+  assign ddr.awaddr    = ddr_aw.addr;
+  assign ddr.awlen     = ddr_aw.len;
+  assign ddr.awsize    = ddr_aw.size;
+  assign ddr.awburst   = ddr_aw.burst;
+  assign ddr.awlock    = ddr_aw.lock;
+  assign ddr.awcache   = ddr_aw.cache;
+  assign ddr.awprot    = ddr_aw.prot;
+  assign ddr.awqos     = ddr_aw.qos;
+  assign ddr.awuser    = ddr_aw.raw;
+
+  // ==========================================================================
+  // Write data
+  // ==========================================================================
+  worder_tag_t worder_tag;
+  bist_w_t     bist_w_in;
+  logic        ddr_w_valid;
+  ddr_w_t      ddr_w;
+
+  always_comb begin
+    worder_tag = SRC_BIST;
+    if (aw_forward_grant[PORT_TM]) begin
+      worder_tag = SRC_TM;
+    end else if (aw_forward_grant[PORT_CPU]) begin
+      worder_tag = SRC_CPU;
+    end
+  end
+
+  assign bist_w_in = '{data: bist.w_data, check: bist.w_check};
+
+  ow_share_worder u_worder (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (bist_aw_grant || |aw_forward_grant),
+      .push_tag   (worder_tag),
+      .room       (worder_room),
+      .bist_push  (bist_aw_grant),
+      .bist_beat  (bist_w_in),
+      .bist_room  (bist_data_room),
+      .port_valid (w_valid),
+      .port_ready (w_ready),
+      .port_beat  (w_beat),
+      .ddr_valid  (ddr_w_valid),
+      .ddr_ready  (ddr.wready),
+      .ddr_beat   (ddr_w),
+      .order_count(worder_count),
+      .bist_count (bist_data_count)
+  );
+
+  assign ddr.wvalid = ddr_w_valid && rst_n;
+  assign ddr.wdata  = ddr_w.data;
+  assign ddr.wstrb  = ddr_w.strb;
+  assign ddr.wlast  = ddr_w.last;
+  assign ddr.wuser  = ddr_w.check;
+
+  // ==========================================================================
+  // Read responses
+  // ==========================================================================
+  logic                    r_bist_deliver;
+  logic                    r_bist_retire;
+  logic [   BIST_ID_W-1:0] r_bist_id;
+  logic [       PORTS-1:0] r_route_valid;
+  logic [       PORTS-1:0] r_route_ready;
+  logic [MISSION_ID_W-1:0] r_route_id;
+  logic                    r_stray;
+
+  ow_share_route #(
+      .BIST_IDS(READ_IDS)
+  ) u_r_route (
+      .in_valid        (ddr_r_valid),
+      .in_ready        (ddr_r_ready),
+      .in_id           (ddr_r.id),
+      .in_last         (ddr_r.last),
+      .bist_outstanding(bist_read_outstanding),
+      .bist_flush      (bist_flush),
+      .bist_valid      (r_bist_deliver),
+      .bist_retire     (r_bist_retire),
+      .bist_id         (r_bist_id),
+      .port_forwarded  (ar_forwarded),
+      .port_valid      (r_route_valid),
+      .port_ready      (r_route_ready),
+      .port_id         (r_route_id),
+      .stray           (r_stray)
+  );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_r_local
+    logic [LOCAL_SLOT_W-1:0] r_free_slot_unused;
+
+    ow_share_local #(
+        .READ  (1'b1),
+        .DATA_W(AXI_DATA_W)
+    ) u_r_local (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .accept_valid (ar_local_grant[p]),
+        .accept_id    (ar_head[p].id),
+        .accept_seq   (ar_issue_seq[p][ar_head[p].id]),
+        .accept_len   (ar_head[p].len),
+        .accept_resp  (RESP_SLVERR),
+        .room         (r_local_room[p]),
+        .free_slot    (r_free_slot_unused),
+        .w_done       (1'b0),
+        .w_done_slot  ('0),
+        .complete_seq (ar_complete_seq[p]),
+        .ctrl_valid   (r_route_valid[p]),
+        .ctrl_ready   (r_route_ready[p]),
+        .ctrl_id      (r_route_id),
+        .ctrl_resp    (ddr_r.resp),
+        .ctrl_last    (ddr_r.last),
+        .ctrl_data    (ddr_r.data),
+        .out_valid    (r_valid[p]),
+        .out_ready    (r_ready[p]),
+        .out_id       (r_beat[p].id),
+        .out_resp     (r_beat[p].resp),
+        .out_last     (r_beat[p].last),
+        .out_data     (r_beat[p].data),
+        .ctrl_done    (r_ctrl_done[p]),
+        .ctrl_done_id (r_ctrl_done_id[p]),
+        .local_done   (r_local_done[p]),
+        .local_done_id(r_local_done_id[p])
+    );
+  end
+
+  // ==========================================================================
+  // Write responses
+  // ==========================================================================
+  logic                    b_bist_deliver;
+  logic                    b_bist_retire;
+  logic [   BIST_ID_W-1:0] b_bist_id;
+  logic [       PORTS-1:0] b_route_valid;
+  logic [       PORTS-1:0] b_route_ready;
+  logic [MISSION_ID_W-1:0] b_route_id;
+  logic                    b_stray;
+
+  ow_share_route #(
+      .BIST_IDS(WRITE_IDS)
+  ) u_b_route (
+      .in_valid        (ddr_b_valid),
+      .in_ready        (ddr_b_ready),
+      .in_id           (ddr_b.id),
+      .in_last         (1'b1),
+      .bist_outstanding(bist_write_outstanding),
+      .bist_flush      (bist_flush),
+      .bist_valid      (b_bist_deliver),
+      .bist_retire     (b_bist_retire),
+      .bist_id         (b_bist_id),
+      .port_forwarded  (aw_forwarded),
+      .port_valid      (b_route_valid),
+      .port_ready      (b_route_ready),
+      .port_id         (b_route_id),
+      .stray           (b_stray)
+  );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_b_local
+    logic unused_last;
+    logic unused_data;
+
+    ow_share_local #(
+        .READ  (1'b0),
+        .DATA_W(1)
+    ) u_b_local (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .accept_valid (aw_local_grant[p]),
+        .accept_id    (aw_head[p].id),
+        .accept_seq   (aw_issue_seq[p][aw_head[p].id]),
+        .accept_len   (8'd0),
+        .accept_resp  (RESP_SLVERR),
+        .room         (b_local_room[p]),
+        .free_slot    (b_free_slot[p]),
+        .w_done       (local_w_done[p]),
+        .w_done_slot  (local_w_slot[p]),
+        .complete_seq (aw_complete_seq[p]),
+        .ctrl_valid   (b_route_valid[p]),
+        .ctrl_ready   (b_route_ready[p]),
+        .ctrl_id      (b_route_id),
+        .ctrl_resp    (ddr_b.resp),
+        .ctrl_last    (1'b1),
+        .ctrl_data    (1'b0),
+        .out_valid    (b_valid[p]),
+        .out_ready    (b_ready[p]),
+        .out_id       (b_beat[p].id),
+        .out_resp     (b_beat[p].resp),
+        .out_last     (unused_last),
+        .out_data     (unused_data),
+        .ctrl_done    (b_ctrl_done[p]),
+        .ctrl_done_id (b_ctrl_done_id[p]),
+        .local_done   (b_local_done[p]),
+        .local_done_id(b_local_done_id[p])
+    );
+  end
+
+  // ==========================================================================
+  // BIST tracking and responses
+  // ==========================================================================
+  ow_share_bist u_bist (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .soft_reset       (ctl.soft_reset),
+      .ar_grant         (bist_ar_grant),
+      .ar_id            (bist.ar_id),
+      .aw_grant         (bist_aw_grant),
+      .aw_id            (bist.aw_id),
+      .r_deliver        (r_bist_deliver),
+      .r_retire         (r_bist_retire),
+      .r_id             (r_bist_id),
+      .r_data           (ddr_r.data),
+      .r_check          (ddr_r.check),
+      .r_resp           (ddr_r.resp),
+      .r_last           (ddr_r.last),
+      .b_deliver        (b_bist_deliver),
+      .b_retire         (b_bist_retire),
+      .b_id             (b_bist_id),
+      .b_resp           (ddr_b.resp),
+      .read_outstanding (bist_read_outstanding),
+      .write_outstanding(bist_write_outstanding),
+      .flush            (bist_flush),
+      .soft_reset_busy  (ctl.soft_reset_busy),
+      .r_valid          (bist.r_valid),
+      .bist_r_id        (bist.r_id),
+      .bist_r_data      (bist.r_data),
+      .bist_r_check     (bist.r_check),
+      .bist_r_resp      (bist.r_resp),
+      .bist_r_last      (bist.r_last),
+      .b_valid          (bist.b_valid),
+      .bist_b_id        (bist.b_id),
+      .bist_b_resp      (bist.b_resp)
+  );
+
+  // ==========================================================================
+  // Stray responses
+  // ==========================================================================
+  logic [31:0] stray_count;
+  logic        stray_event;
+  logic [ 1:0] stray_beats;
+
+  assign stray_beats = 2'(r_stray) + 2'(b_stray);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stray_count <= '0;
+      stray_event <= 1'b0;
+    end else begin
+      stray_event <= stray_beats != '0;
+      if (stray_count > ~32'(stray_beats)) begin
+        stray_count <= '1;
+      end else begin
+        stray_count <= stray_count + 32'(stray_beats);
+      end
+    end
+  end
+
+  assign ctl.stray_count = stray_count;
+  assign ctl.ev_stray    = stray_event;
+  assign run.fatal       = stray_event;
+  assign run.fatal_code  = stray_event ? ERR_STRAY : ERR_NONE;
+
+  // ==========================================================================
+  // Drain status
+  // ==========================================================================
+  logic mission_drained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mission_drained <= 1'b0;
+    end else begin
+      mission_drained <= offline && (&ar_idle) && (&aw_idle);
+    end
+  end
+
+  assign run.mission_drained = mission_drained;
+
+  // ==========================================================================
+  // Firewall lanes and window status
+  // ==========================================================================
+  // Windows are not built yet. The decode lanes carry the mission heads so
+  // the map decoder sees real addresses, and nothing is refused or counted.
+  assign fwdec.addr[0]       = ar_head[PORT_TM].addr;
+  assign fwdec.addr[1]       = aw_head[PORT_TM].addr;
+  assign fwdec.addr[2]       = ar_head[PORT_CPU].addr;
+  assign fwdec.addr[3]       = aw_head[PORT_CPU].addr;
+
+  assign ctl.ev_outside      = 1'b0;
+  assign ctl.violation_count = '0;
+  assign ctl.violation_addr  = '0;
+  assign ctl.ev_violation    = 1'b0;
+  assign ctl.drain_busy      = 1'b0;
+  assign ctl.windows_closed  = '0;
+
+endmodule

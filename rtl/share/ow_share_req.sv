@@ -1,0 +1,130 @@
+// ============================================================================
+// ow_share_req.sv : request channel arbitration and controller stage
+// ============================================================================
+
+module ow_share_req
+  import ow_pkg::*;
+  import ow_share_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [PORTS-1:0][WEIGHT_W-1:0] weight,
+
+    // BIST head
+    input logic                  bist_valid,
+    input logic [ BIST_ID_W-1:0] bist_id,
+    input logic [AXI_ADDR_W-1:0] bist_addr,
+    input logic                  bist_allowed,
+    input logic                  bist_room,
+
+    // Mission heads
+    input logic         [PORTS-1:0] mission_valid,
+    input mission_req_t [PORTS-1:0] mission_head,
+    input logic         [PORTS-1:0] mission_refuse,
+    input logic         [PORTS-1:0] local_room,
+    input logic         [PORTS-1:0] seq_room,
+    input logic                     forward_room,
+
+    // Grants
+    output logic             bist_grant,
+    output logic [PORTS-1:0] forward_grant,
+    output logic [PORTS-1:0] local_grant,
+
+    // Controller
+    output logic     ddr_valid,
+    input  logic     ddr_ready,
+    output ddr_req_t ddr_req,
+
+    // Checker view
+    output logic [PORTS-1:0] mission_request,
+    output logic             last_bist
+);
+
+  // ==========================================================================
+  // Eligibility
+  // ==========================================================================
+  logic             bist_request;
+  logic             out_room;
+  logic [PORTS-1:0] mission_grant;
+
+  assign bist_request = bist_valid && bist_allowed && bist_room && out_room;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    assign mission_request[p] = mission_valid[p] && seq_room[p]
+        && (mission_refuse[p] ? local_room[p] : (out_room && forward_room));
+    assign forward_grant[p] = mission_grant[p] && !mission_refuse[p];
+    assign local_grant[p] = mission_grant[p] && mission_refuse[p];
+  end
+
+  ow_share_arb u_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .weight         (weight),
+      .bist_request   (bist_request),
+      .mission_request(mission_request),
+      .bist_grant     (bist_grant),
+      .mission_grant  (mission_grant),
+      .last_bist      (last_bist)
+  );
+
+  // ==========================================================================
+  // Downstream request
+  // ==========================================================================
+  ddr_req_t bist_req;
+  ddr_req_t grant_req;
+  logic     grant_valid;
+
+  assign bist_req = '{
+          id: {SRC_BIST, bist_id},
+          addr: bist_addr,
+          len: 8'd0,
+          size: SIZE_BEAT,
+          burst: BURST_INCR,
+          lock: 1'b0,
+          cache: 4'd0,
+          prot: 3'd0,
+          qos: 4'd0,
+          raw: 1'b1
+      };
+
+  always_comb begin
+    grant_req = bist_req;
+    for (int p = 0; p < PORTS; p++) begin
+      if (forward_grant[p]) begin
+        grant_req = '{
+            id: {
+              ((p == PORT_TM) ? SRC_TM : SRC_CPU),
+              (LOCAL_ID_W - MISSION_ID_W)'(0),
+              mission_head[p].id
+            },
+            addr: mission_head[p].addr,
+            len: mission_head[p].len,
+            size: mission_head[p].size,
+            burst: mission_head[p].burst,
+            lock: mission_head[p].lock,
+            cache: mission_head[p].cache,
+            prot: mission_head[p].prot,
+            qos: mission_head[p].qos,
+            raw: 1'b0
+        };
+      end
+    end
+  end
+
+  assign grant_valid = bist_grant || |forward_grant;
+
+  ow_eb #(
+      .WIDTH($bits(ddr_req_t))
+  ) u_out_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grant_valid),
+      .in_ready (out_room),
+      .in_data  (grant_req),
+      .out_valid(ddr_valid),
+      .out_ready(ddr_ready),
+      .out_data (ddr_req)
+  );
+
+endmodule
