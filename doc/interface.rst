@@ -460,7 +460,8 @@ A response with an unused source or an ID that is not outstanding, or a BIST
 request outside the closed windows, is a fatal error. The BIST stops at once
 without waiting for responses, STATE becomes fatal and IRQ FATAL is raised.
 Only a soft reset or a block reset leaves the fatal state. A stray response is
-dropped and counted in STRAY_COUNT and is never passed to any port.
+dropped and counted in STRAY_COUNT, once for every beat of a stray R burst,
+and is never passed to any port.
 
 7.4 Soft reset
 --------------

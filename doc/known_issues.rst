@@ -30,6 +30,9 @@ feature   Window-change error                 Error code 9 is not produced, beca
 target    Diagnosis                           At least 95% of 200 random fault sets classified correctly: not measured, the classifier is not built.
 target    Online sharing                      BIST beats within 1/8 ± 1% of accepted beats in every 4,096-cycle window: not measured, the token bucket is not built.
 check     Layout and equivalence              ``make pnr`` (placement, routing, equivalence and the gate-level test) has not been run.
-weakness  Sequencer drain test                The sequencer takes the engine as drained after 8 cycles in a row with the issue unit idle and no step presented, which relies on the issue unit clearing its idle flag within 6 cycles of taking a step.
+weakness  Mission outstanding limit            One port can have at most 63 requests of one ID outstanding on a channel. A further request waits at the head of its port, and this wait is not one of the exceptions to the wait bound of the interface specification, section 10.3.
+weakness  Shared response channels            A mission port that holds RREADY or BREADY low stalls that response channel of the controller for every source once its output buffer is full, BIST responses included.
+weakness  Write response behind local answer  A controller B held behind a refused write's local answer waits until the port has delivered that write's W beats.
+weakness  Sequencer drain test                The sequencer takes the engine as drained when the issue unit is idle, compare and failure map are not busy and no step was presented or taken in the two cycles before. The two-cycle window follows from the elastic buffers of ow_addr and ow_issue and the registered idle flag of ow_issue, and must be rechecked if either changes.
 weakness  RAM collisions                      The RAM wrappers return the old data on a read and write of one address in one cycle. This is the behaviour of the project's own macro models, and the Liberty files state no collision rule.
 ========  ==================================  ==================================================
