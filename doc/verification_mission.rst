@@ -105,6 +105,26 @@ The controller model and both masters are held in reset together with the
 block. Bursts open at the reset are dropped by all parties, so the reference
 memory starts again after it.
 
+A BIST soft reset leaves the mission ports running, so mission traffic is
+kept live across it and must pass every check of section 2.1. It ends for the
+BIST when ``STATUS.SRST_BUSY`` reads zero, and the next APB access is then a
+START, which must be accepted. STATUS is read one cycle after the
+``CTRL.SOFT_RESET`` write completes, because the registered APB response can
+still carry the state from before the reset.
+
+2.4 Modes
+---------
+
+START is refused in online and diagnostic mode in this build (Owerri-MBIST
+interface specification, section 4.1), so every BIST run of these tests is
+offline. A mission request is judged by the mode in which it was taken and
+answered. When it is taken more than two cycles after a MODE write and
+answered before the next one, it must be forwarded in online mode, and in
+offline mode it must be answered by the block with SLVERR and never reach the
+controller. The first two cycles are left out because the delay from the
+register to the ports is not specified. Requests that span a MODE write are
+held only to the checks of section 2.1.
+
 3 Tests
 =======
 
@@ -129,14 +149,14 @@ top_regs_read_write_fields    All-ones, zero and random writes to every
 top_regs_unmapped_fmap_set    PSLVERR for reads and writes of addresses in the
                               failure map address set that hold no register
 top_regs_program_store        64 random instructions written and read back
-top_regs_map_check            START refused for each map rule (select below 6
-                              or above 39, equal selects, rank or row select
-                              below 12) with ERROR 6, not busy and IRQ
-                              MAP_ERROR, then cleared by W1C. A legal map other
-                              than the reset map runs to done
+top_regs_map_check            In offline mode, START refused for each map rule
+                              (select below 6 or above 39, equal selects, rank
+                              or row select below 12) with ERROR 6, not busy
+                              and IRQ MAP_ERROR, then cleared by W1C. A legal
+                              map other than the reset map runs to done
 top_regs_irq_level            ``irq`` against ``IRQ_STATUS & IRQ_ENABLE`` for
                               several enables, W1C with zeros and with other
-                              bits, DONE after a run
+                              bits, DONE after an offline run
 top_regs_locked_while_busy    ABORT while idle has no effect. Every locked
                               register and program word refuses a write while a
                               PAUSE runs, unlocked ones take it, START is
@@ -148,6 +168,13 @@ top_regs_start_srst_busy      Soft reset with a BIST read held at the
 top_regs_window_registers     Shadow window registers read back, stay inactive
                               until WINDOW_COMMIT, and WINDOW_STATUS follows
                               the commit of two windows and of none
+top_regs_start_map_refusals   START in online and diagnostic mode gets PSLVERR
+                              and has no effect, with the reset map and with an
+                              illegal one (no ERROR, no IRQ). MAP is writable
+                              with a window valid only in the shadow copy,
+                              refused with PSLVERR and unchanged while window
+                              0 is active and until its removal is committed,
+                              and writable again after that
 ============================  ==================================================
 
 The mission and reset tests are listed in the table below.
@@ -172,33 +199,53 @@ top_mission_offline_switch    Controller answers held, MODE set to offline,
                               least one is answered behind an open forwarded
                               burst of its ID
 top_mission_ctrl_errors       Random SLVERR and address-keyed DECERR from the
-                              controller on mission bursts while a BIST read
-                              loop runs in window 0. READ_ERR_COUNT equals the
-                              BIST read errors seen at the controller port
+                              controller on forwarded mission bursts in online
+                              mode. MODE is then set to offline with the
+                              traffic running and a BIST read loop is started,
+                              with SLVERR and DECERR from the controller on
+                              some BIST reads. The first BIST request follows
+                              the controller's answer to every forwarded burst,
+                              refused bursts get SLVERR among the BIST reads,
+                              READ_ERR_COUNT equals the BIST read errors seen
+                              at the controller port, and the traffic is
+                              forwarded again after the run
 top_mission_stray             Stray R and B on sources 0 to 3 with the BIST
                               idle, counted in STRAY_COUNT, never seen at a
                               mission port, and giving STATE fatal, ERROR 7 and
-                              IRQ FATAL. One stray a source during a PAUSE run
-                              gives the same and one count, left by soft reset
+                              IRQ FATAL. One stray a source during an offline
+                              PAUSE run gives the same and one count, left by
+                              soft reset
 top_mission_late_w            The traffic manager sends six AWs and holds their
                               W beats for 800 cycles while the CPU port writes.
                               At least ten CPU writes must finish meanwhile
 top_mission_wait_bound        Both ports saturated with weights (1,1), (4,4),
                               (1,4), (4,1), (2,3) and (3,2), then at (4,4)
                               with the controller's AR and AW ready low 40% of
-                              the time, then with a BIST read-write loop at
-                              share 32 and 255
+                              the time
+top_mission_offline_wait      Both ports saturated at weights (1,1), (4,4) and
+                              (4,1) during an offline read-write loop walked
+                              row fastest. Every burst is refused with SLVERR
+                              and the port wait is held to the bound
 top_mission_window_refusals   Window 0 active, a third of the bursts of both
                               ports on ID 5 inside it. Those get DECERR in
                               request order among forwarded ones, VIOL_COUNT
                               and VIOL_ADDR follow, IRQ VIOLATION is raised
-top_reset_block_mid_traffic   Block reset with mission bursts and a BIST loop
-                              in flight, the checks of section 2.3, registers
-                              at reset values, then fresh traffic
-top_reset_soft_under_traffic  Soft reset during a BIST loop beside mission
-                              traffic. STATE idle, SRST_BUSY clears, no BIST
-                              request after it, no stray count, a new run
-                              starts, and mission traffic passes every check
+top_reset_block_mid_traffic   Block reset in a cycle with refused mission
+                              bursts open at both ports and BIST reads and
+                              writes open at the controller, during an offline
+                              read-write loop walked row fastest. The checks of
+                              section 2.3, registers at reset values, then
+                              fresh traffic in online mode
+top_reset_soft_under_traffic  Soft reset with the BIST idle and forwarded
+                              traffic running, which must go on unchanged.
+                              Then two soft resets of an offline read-write
+                              loop with BIST reads and writes open and mission
+                              bursts being refused. STATE idle, no BIST request
+                              after the first and no stray or read count, the
+                              second with the controller's R and B held so that
+                              SRST_BUSY is set and START refused. START as the
+                              first access once SRST_BUSY clears, and online
+                              traffic forwarded after the run
 ============================  ==================================================
 
 Every mission test also ends with every request answered, every controller
@@ -209,42 +256,35 @@ request answered, and the controller memory equal to the reference bytes.
 
 The results below come from the lines of ``dv/lists/verif-mission.tests``,
 which ``make test`` runs on the simulator, with seed 1. The longest counted
-waits of top_mission_wait_bound are listed in the table below, in cycles, over
-both ports and both channels.
+waits of top_mission_wait_bound and top_mission_offline_wait are listed in the
+table below, in cycles, over both ports and both channels. A refused request
+is taken by the local responder at a cycle that cannot be seen, so the head
+wait of the offline cases is not judged.
 
-=======================  =========  =========
-Case                     Port wait  Head wait
-=======================  =========  =========
-weights (1,1)            1          3
-weights (4,4)            4          6
-weights (1,4) and (4,1)  4          5
-weights (2,3) and (3,2)  3          4
-(4,4) with stalls        6          5
-BIST at share 32         5          6
-BIST at share 255        5          6
-=======================  =========  =========
+=============================  =========  ===========
+Case                           Port wait  Head wait
+=============================  =========  ===========
+weights (1,1)                  1          3
+weights (4,4)                  4          6
+weights (1,4) and (4,1)        4          5
+weights (2,3) and (3,2)        3          4
+(4,4) with stalls              6          5
+offline run, weights (1,1)     4          not judged
+offline run, weights (4,4)     9          not judged
+offline run, weights (4,1)     9          not judged
+=============================  =========  ===========
 
 5 Known issues
 ==============
 
-The tests in the table below fail at present. They stay in the list.
+The test in the table below fails at present. It stays in the list.
 
 ============================  ==================================================
 Test                          Failure
 ============================  ==================================================
-top_regs_unmapped_fmap_set    Reads of 0x320, 0x3FC, 0x680, 0x688 and 0x6FC
-                              complete without PSLVERR. They lie in the failure
-                              map address set of the interface specification
-                              (section 4.3) but hold no register of its map
 top_mission_window_refusals   A mission read inside an active window is
-                              forwarded with OKAY, and VIOL_COUNT stays 0
-top_mission_stray             The sequencer's bound checkers report leaving the
-                              fatal state, and a step valid dropped, on the soft
-                              reset that the interface specification (section
-                              7.3) allows to leave it
-top_reset_soft_under_traffic  Handshake checkers of the sequencer, map and
-                              issue units report a valid dropped while not
-                              ready in the cycle a soft reset takes effect
+                              forwarded with OKAY, and VIOL_COUNT stays 0,
+                              because the window firewall is not built
 ============================  ==================================================
 
 6 Not covered
@@ -252,6 +292,10 @@ top_reset_soft_under_traffic  Handshake checkers of the sequencer, map and
 
 The following are not checked by these tests.
 
+- The wait bound with BIST requests competing with mission requests for the
+  AR and AW grants. It needs an online run, and START is refused in online
+  mode in this build.
+- Online and diagnostic BIST runs beside mission traffic, for the same reason.
 - The write-order queue fill, which is estimated from the controller port.
 - Wait states of failure map reads under a log write.
 - Exclusive accesses (``awlock`` and ``arlock`` set).

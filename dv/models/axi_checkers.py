@@ -30,6 +30,7 @@ PORT_SOURCE = {"tm_axi": SOURCE_TM, "cpu_axi": SOURCE_CPU}
 
 WAIT_BOUND = 12
 WRITE_ORDER_DEPTH = 16
+MODE_SETTLE = 2
 
 ADDRESS_FIELDS = ("addr", "len", "size", "burst", "lock", "cache", "prot", "qos")
 
@@ -365,6 +366,7 @@ class ForwardChecker:
         self.bist_writes = 0
         self.bist_read_errors = 0
         self.first_bist_cycle = None
+        self.last_bist_response = None
         self.mission_response_cycles = []
         self.forwarded = 0
         self.local_resp = {SLVERR, DECERR}
@@ -455,8 +457,10 @@ class ForwardChecker:
                     request.done_cycle = cycle
                     if split_downstream_id(rid)[0] != SOURCE_BIST:
                         self.mission_response_cycles.append(cycle)
-                    elif request.resp[-1] != OKAY:
-                        self.bist_read_errors += 1
+                    else:
+                        self.last_bist_response = cycle
+                        if request.resp[-1] != OKAY:
+                            self.bist_read_errors += 1
 
         # Mission answers of this cycle
         for request in self.answered:
@@ -951,6 +955,33 @@ class MissionBench:
         self.workers = []
         self.generation += 1
 
+    def check_answers(self, first, last, forwarded):
+        """Judge requests taken after cycle first and answered before cycle last.
+
+        In online mode every one must be forwarded, in offline mode every one
+        must be answered locally with SLVERR. Requests taken within
+        MODE_SETTLE cycles of the MODE write are left out, because the delay
+        from the register to the ports is not specified.
+        """
+        judged = 0
+        for checker in self.ports.values():
+            for request in checker.completed:
+                if request.cycle <= first + MODE_SETTLE or request.done_cycle >= last:
+                    continue
+                judged += 1
+                if forwarded and request.forwarded is None:
+                    self.sampler.error(
+                        f"{request.port} {request.kind} ID {request.id} addr 0x{request.addr:x} taken at cycle "
+                        f"{request.cycle} in online mode was answered {request.resp} without reaching the controller"
+                    )
+                if not forwarded and (request.forwarded is not None or set(request.resp) != {SLVERR}):
+                    self.sampler.error(
+                        f"{request.port} {request.kind} ID {request.id} addr 0x{request.addr:x} taken at cycle "
+                        f"{request.cycle} in offline mode: responses {request.resp}, "
+                        f"forwarded {request.forwarded is not None}"
+                    )
+        return judged
+
     def errors(self):
         return list(self.sampler.errors)
 
@@ -971,6 +1002,21 @@ class MissionBench:
         assert not errors, f"{what}: {len(errors)} checker errors, first: {errors[0]}"
 
 
+# -----------------------------------------------------------------------------
+# BIST run set-up
+# -----------------------------------------------------------------------------
+MODE_OFFLINE = 0
+MODE_ONLINE = 1
+
+
+async def _range_zero(env):
+    """Range 0 over rank 0, bank group 0, bank 0, rows 0 to 7 and columns 0 to 31."""
+    await env.write(0x040, 0)
+    await env.write(0x044, 7)
+    await env.write(0x048, 31 << 16)
+    await env.write(0x04C, 0)
+
+
 async def open_window_run(env, program, share=64):
     """Window 0 over rank 0 rows 0 to 7, range 0 inside it, share and program."""
     await env.write(0x100, 1)
@@ -982,9 +1028,13 @@ async def open_window_run(env, program, share=64):
             break
     else:
         raise AssertionError(f"window 0 not active after commit: WINDOW_STATUS 0x{await env.read(0x144):03x}")
-    await env.write(0x040, 0)
-    await env.write(0x044, 7)
-    await env.write(0x048, 31 << 16)
-    await env.write(0x04C, 0)
+    await _range_zero(env)
     await env.write(0x0A4, share)
+    await env.load_program(program)
+
+
+async def offline_run(env, program):
+    """MODE offline, range 0 and the program, ready for START."""
+    await env.write(0x008, MODE_OFFLINE)
+    await _range_zero(env)
     await env.load_program(program)

@@ -7,7 +7,8 @@ import logging
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from axi_checkers import DECERR, INCR, SLVERR, MissionBench, open_window_run, sample
+from axi_checkers import (DECERR, INCR, MODE_OFFLINE, MODE_ONLINE, SLVERR, MissionBench, offline_run,
+                          open_window_run, sample)
 from top_env import TopEnv
 
 log = logging.getLogger("cocotb.mission")
@@ -18,7 +19,6 @@ STATUS = 0x00C
 IRQ_STATUS = 0x010
 IRQ_ENABLE = 0x014
 PORT_WEIGHT = 0x0A0
-SHARE = 0x0A4
 STRAY_COUNT = 0x0E0
 READ_ERR_COUNT = 0x0CC
 CTRL = 0x004
@@ -42,8 +42,11 @@ def pause(cycles):
     return (4 << 60) | cycles
 
 
-def element(range_sel=0, ops="r"):
-    word = (1 << 60) | (len(ops) << 8) | range_sel
+FAST_ROW = 1
+
+
+def element(range_sel=0, ops="r", fast=0):
+    word = (1 << 60) | (len(ops) << 8) | (fast << 3) | range_sel
     for index, op in enumerate(ops):
         if op == "w":
             word |= 1 << (11 + 2 * index)
@@ -195,6 +198,10 @@ async def offline_switch_and_drain(dut):
 # -----------------------------------------------------------------------------
 # Controller error responses beside BIST reads
 # -----------------------------------------------------------------------------
+def bist_read_address(row, column):
+    return (row << 17) | (column << 6)
+
+
 @cocotb.test()
 async def controller_errors_beside_bist(dut):
     env, bench = await bring_up(dut, seed=24)
@@ -205,25 +212,61 @@ async def controller_errors_beside_bist(dut):
         for offset in range(0, 2 << 12, 64):
             env.ctrl.error_addr[("r", base + offset)] = DECERR
             env.ctrl.error_addr[("w", base + offset)] = DECERR
-    await open_window_run(env, [loop(1, 4), element(0, "r"), END])
+    for row in range(8):
+        env.ctrl.error_addr[("r", bist_read_address(row, 3 * row + 1))] = DECERR
+    program = [loop(1, 4), element(0, "r"), END]
 
-    bench.launch(bursts=40, workers=3)
-    await ClockCycles(dut.clk, 100)
+    # Online, controller errors on forwarded bursts
+    bench.launch(bursts=60, workers=3, gap=30)
+    await ClockCycles(dut.clk, 1500)
+
+    # Offline with the traffic still running
+    await env.write(MODE, MODE_OFFLINE)
+    offline = bench.sampler.cycle
+    await offline_run(env, program)
     await env.write(CTRL, START)
     status = await wait_state(env, {STATE_DONE, STATE_ABORTED, STATE_PROG_ERROR, STATE_FATAL}, limit=40000)
     assert status & 0xF == STATE_DONE, f"BIST run ended with STATUS 0x{status:08x}"
+    await env.write(MODE, MODE_ONLINE)
+    online = bench.sampler.cycle
+    bench.launch(bursts=10, workers=2)
     await bench.join()
 
+    # Answers by mode
+    forwarded = bench.check_answers(0, offline, forwarded=True)
+    refused = bench.check_answers(offline, online, forwarded=False)
+    forwarded_after = bench.check_answers(online, bench.sampler.cycle + 1, forwarded=True)
+    first_read = bench.forward.first_bist_cycle
+    last_read = bench.forward.last_bist_response
+    assert first_read is not None, "no BIST read reached the controller"
+    beside = sum(1 for checker in bench.ports.values() for request in checker.completed
+                 if request.forwarded is None and first_read < request.done_cycle < last_read)
+
+    # Mission drain before the first BIST request
+    open_at_start = [request for checker in bench.ports.values() for request in checker.completed
+                     if request.forwarded is not None and request.forwarded.cycle < first_read
+                     and request.forwarded.done_cycle >= first_read]
+    for request in open_at_start[:4]:
+        bench.sampler.error(f"{request.port} {request.kind} ID {request.id} forwarded at cycle "
+                            f"{request.forwarded.cycle} was still open at the first BIST request, cycle {first_read}")
+    drained = max((request.forwarded.done_cycle for checker in bench.ports.values() for request in checker.completed
+                   if request.forwarded is not None and request.forwarded.cycle < first_read), default=0)
     mission_errors = {SLVERR: 0, DECERR: 0}
     for checker in bench.ports.values():
         for request in checker.completed:
-            for resp in set(request.resp) & set(mission_errors):
-                mission_errors[resp] += 1
+            if request.forwarded is not None:
+                for resp in set(request.resp) & set(mission_errors):
+                    mission_errors[resp] += 1
     read_err = await env.read(READ_ERR_COUNT)
-    log.info(f"controller errors: mission {mission_errors}, BIST reads {bench.forward.bist_reads}, "
-                     f"BIST read errors {bench.forward.bist_read_errors}, READ_ERR_COUNT {read_err}")
-    assert bench.forward.bist_reads > 0, "no BIST read reached the controller"
+    log.info(f"controller errors: forwarded bursts {forwarded} before and {forwarded_after} after the run, "
+             f"refused {refused}, {beside} refusals answered among BIST reads, MODE offline at cycle {offline}, "
+             f"last forwarded answer at {drained}, first BIST request at {first_read}, controller errors on "
+             f"mission bursts {mission_errors}, BIST reads {bench.forward.bist_reads}, BIST read errors "
+             f"{bench.forward.bist_read_errors}, READ_ERR_COUNT {read_err}")
+    assert forwarded and refused and forwarded_after, "the traffic did not span both modes"
+    assert beside, "no local SLVERR answer was returned while BIST reads were in flight"
     assert mission_errors[SLVERR] and mission_errors[DECERR], "the controller returned no mission errors"
+    assert bench.forward.bist_read_errors, "the controller returned no BIST read errors"
     assert read_err == bench.forward.bist_read_errors, "READ_ERR_COUNT differs from BIST error responses"
     await finish(env, bench, "controller errors")
 
@@ -261,9 +304,9 @@ async def stray_responses(dut):
     await wait_state(env, {STATE_IDLE})
     await env.write(IRQ_STATUS, 0xFF)
 
-    # BIST running: fatal, one source at a time
+    # BIST running offline: fatal, one source at a time
     await env.write(IRQ_ENABLE, IRQ_FATAL)
-    await env.load_program([pause(200000), END])
+    await offline_run(env, [pause(200000), END])
     bench.launch(bursts=40, workers=2, ids=range(8), gap=10)
     for number, source in enumerate(range(4)):
         await env.write(CTRL, START)
@@ -283,6 +326,7 @@ async def stray_responses(dut):
         await env.write(CTRL, SOFT_RESET)
         await wait_state(env, {STATE_IDLE})
         await env.write(IRQ_STATUS, IRQ_FATAL)
+    await env.write(MODE, MODE_ONLINE)
     await finish(env, bench, "stray responses")
 
 
@@ -336,28 +380,43 @@ async def wait_bound_saturation(dut):
     bench.wait.clear_longest()
     env.ctrl.ready_prob = {"aw": 1.0, "w": 1.0, "ar": 1.0}
 
-    # BIST reads and writes in a window at a small and a full share
-    await open_window_run(env, [loop(1, 200), element(0, "rw"), END])
-    for share in (32, 255):
-        await env.write(SHARE, share)
-        await env.write(PORT_WEIGHT, 0x404)
+    for weights, report in longest.items():
+        log.info(f"{weights}: longest counted waits {report}")
+    await finish(env, bench, "wait bound")
+
+
+@cocotb.test()
+async def offline_refusal_wait_bound(dut):
+    env, bench = await bring_up(dut, seed=29)
+    env.ctrl.read_latency = (4, 24)
+    env.ctrl.write_latency = (2, 12)
+    longest = {}
+
+    # Row fastest, so that the BIST keeps several reads and writes at the controller
+    await offline_run(env, [loop(1, 200), element(0, "rw", fast=FAST_ROW), END])
+    offline = bench.sampler.cycle
+    for tm_weight, cpu_weight in ((1, 1), (4, 4), (4, 1)):
+        await env.write(PORT_WEIGHT, tm_weight | (cpu_weight << 8))
         await env.write(CTRL, START)
         await wait_state(env, {STATE_RUNNING})
         before = bench.forward.bist_reads + bench.forward.bist_writes
         events = bench.flood("tm_axi", 100) + bench.flood("cpu_axi", 100)
         await bench.wait_events(events)
         bist = bench.forward.bist_reads + bench.forward.bist_writes - before
-        longest[("share", share)] = bench.wait.report()
+        longest[(tm_weight, cpu_weight)] = bench.wait.report()
         bench.wait.clear_longest()
         status = await env.read(STATUS)
         assert status & 0xF == STATE_RUNNING, f"BIST left the run early: STATUS 0x{status:08x}"
-        assert bist > 0, f"no BIST request during the flood at share {share}"
+        assert bist > 0, f"no BIST request during the flood at weights ({tm_weight},{cpu_weight})"
         await env.write(CTRL, ABORT)
         await wait_state(env, {STATE_ABORTED}, limit=20000)
+    await env.write(MODE, MODE_ONLINE)
+    refused = bench.check_answers(offline, bench.sampler.cycle, forwarded=False)
 
     for weights, report in longest.items():
-        log.info(f"{weights}: longest counted waits {report}")
-    await finish(env, bench, "wait bound")
+        log.info(f"offline {weights}: longest counted waits {report}")
+    assert refused == 600, f"{refused} of 600 flooded bursts judged as refused"
+    await finish(env, bench, "offline wait bound")
 
 
 # -----------------------------------------------------------------------------

@@ -33,6 +33,10 @@ SOFT_RESET = 1 << 2
 IRQ_DONE = 1 << 0
 IRQ_MAP_ERROR = 1 << 5
 
+MODE_OFFLINE = 0
+MODE_ONLINE = 1
+MODE_DIAGNOSTIC = 2
+
 ERROR_MAP = 6
 BLOCK_ID = 0x4F574D42
 
@@ -338,6 +342,7 @@ async def program_store(dut):
 @cocotb.test()
 async def map_check(dut):
     regs, _ = await bring_up(dut)
+    await regs.write(MODE, MODE_OFFLINE)
     await regs.load_program([END, END])
     await regs.write(IRQ_ENABLE, IRQ_MAP_ERROR)
 
@@ -389,6 +394,7 @@ async def map_check(dut):
 @cocotb.test()
 async def irq_level(dut):
     regs, _ = await bring_up(dut)
+    await regs.write(MODE, MODE_OFFLINE)
     await regs.load_program([END])
     for n, word in enumerate(map_words([5] + RESET_SELECT[1:])):
         await regs.write(0x080 + 4 * n, word)
@@ -517,6 +523,81 @@ async def start_refused_during_soft_reset(dut):
     # START is accepted again
     await regs.write(CTRL, START)
     await regs.wait_state({STATE_DONE})
+    finish(regs)
+
+
+@cocotb.test()
+async def start_and_map_refusals(dut):
+    regs, _ = await bring_up(dut)
+    await regs.load_program([END, END])
+    await regs.write(IRQ_ENABLE, 0xFF)
+
+    # START refused in online and diagnostic mode, even with an illegal map
+    for mode in (MODE_ONLINE, MODE_DIAGNOSTIC):
+        await regs.write(MODE, mode)
+        for name, select in (("reset map", RESET_SELECT), ("column select 5", [5] + RESET_SELECT[1:])):
+            for n, word in enumerate(map_words(select)):
+                await regs.write(0x080 + 4 * n, word)
+            await regs.write(CTRL, START, error=True)
+            await ClockCycles(dut.clk, 8)
+            await regs.expect(STATUS, 0, what=f"STATUS after START in mode {mode} with the {name}")
+            await regs.expect(IRQ_STATUS, 0, what=f"IRQ_STATUS after START in mode {mode} with the {name}")
+            if sample(dut.irq) != 0:
+                regs.fail(f"irq high after a refused START in mode {mode} with the {name}")
+    for n, word in enumerate(map_words(RESET_SELECT)):
+        await regs.write(0x080 + 4 * n, word)
+
+    # Offline START runs to done
+    await regs.write(MODE, MODE_OFFLINE)
+    await regs.write(CTRL, START)
+    await regs.wait_state({STATE_DONE})
+    await regs.expect(IRQ_STATUS, IRQ_DONE, what="IRQ_STATUS after the offline run")
+    await regs.write(IRQ_STATUS, 0xFF)
+
+    # A valid shadow window alone leaves MAP writable
+    fields = (slice(0, 7), slice(7, 24), slice(24, 26), slice(26, 28), slice(28, 30))
+    reversed_select = list(RESET_SELECT)
+    for bits in fields:
+        reversed_select[bits] = reversed(RESET_SELECT[bits])
+    legal = map_words(reversed_select)
+    reset_words = map_words(RESET_SELECT)
+    await regs.write(0x100, 1)
+    await regs.write(0x104, 0)
+    await regs.write(0x108, 7)
+    await regs.write(0x080 + 4 * 1, legal[1])
+    await regs.expect(0x080 + 4 * 1, legal[1], what="MAP1 with window 0 valid in the shadow only")
+    await regs.write(0x080 + 4 * 1, reset_words[1])
+
+    # MAP refused while window 0 is active
+    await regs.write(WINDOW_COMMIT, 1)
+    for _ in range(50):
+        value = await regs.read(WINDOW_STATUS) or 0
+        if value & 0x10F == 1:
+            break
+    else:
+        regs.fail(f"WINDOW_STATUS 0x{value:03x} after committing window 0")
+    for n, word in enumerate(legal):
+        await regs.write(0x080 + 4 * n, word, error=True)
+        await regs.expect(0x080 + 4 * n, reset_words[n], what=f"MAP{n} after a refused write")
+    await regs.write(0x020, 0x12345678)
+    await regs.expect(0x020, 0x12345678, what="SEED_LO with window 0 active")
+
+    # Still refused while the removal waits for its commit
+    await regs.write(0x100, 0)
+    await regs.write(0x080, legal[0], error=True)
+    await regs.expect(0x080, reset_words[0], what="MAP0 before the removal is committed")
+
+    # Writable again once no window is active
+    await regs.write(WINDOW_COMMIT, 1)
+    for _ in range(50):
+        value = await regs.read(WINDOW_STATUS) or 0
+        if not value & 0x10F:
+            break
+    else:
+        regs.fail(f"WINDOW_STATUS 0x{value:03x} after removing window 0")
+    for n, word in enumerate(legal):
+        await regs.write(0x080 + 4 * n, word)
+        await regs.expect(0x080 + 4 * n, word, what=f"MAP{n} with no window active")
     finish(regs)
 
 

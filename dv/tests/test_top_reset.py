@@ -7,15 +7,17 @@ import logging
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-from axi_checkers import MissionBench, MissionMemory, ResetChecker, open_window_run
+from axi_checkers import MODE_ONLINE, MissionBench, MissionMemory, ResetChecker, offline_run
 from top_env import TopEnv
 
 log = logging.getLogger("cocotb.mission")
 log.setLevel(logging.INFO)
 
 CTRL = 0x004
+MODE = 0x008
 STATUS = 0x00C
 STRAY_COUNT = 0x0E0
+READ_COUNT = 0x0F4
 
 START = 1 << 0
 ABORT = 1 << 1
@@ -24,6 +26,7 @@ SOFT_RESET = 1 << 2
 STATE_IDLE = 0
 STATE_RUNNING = 2
 STATE_ABORTED = 5
+SRST_BUSY = 1 << 5
 
 # Registers with their reset values, read after a block reset
 RESET_VALUES = [
@@ -37,8 +40,9 @@ def loop(last, count):
     return (2 << 60) | (count << 16) | last
 
 
+# Row fastest, so that steps on different rows put reads and writes at the controller together
 def element_read_write(range_sel=0):
-    return (1 << 60) | (2 << 8) | (1 << 13) | range_sel
+    return (1 << 60) | (2 << 8) | (1 << 13) | (1 << 3) | range_sel
 
 
 END = 0
@@ -64,9 +68,25 @@ async def wait_state(env, states, limit=4000):
 
 
 async def start_bist(env):
-    await open_window_run(env, [loop(1, 400), element_read_write(0), END], share=96)
+    await offline_run(env, [loop(1, 400), element_read_write(0), END])
     await env.write(CTRL, START)
     await wait_state(env, {STATE_RUNNING})
+
+
+async def until_in_flight(dut, env, bench, limit=2000):
+    """Wait for a cycle with refused mission bursts open and BIST reads and writes at the controller."""
+    for _ in range(limit):
+        mission = sum(checker.outstanding() for checker in bench.ports.values())
+        if mission and env.ctrl.outstanding_reads() and env.ctrl.outstanding_writes():
+            return mission
+        await RisingEdge(dut.clk)
+    raise AssertionError(f"nothing in flight together: mission {mission}, controller reads "
+                         f"{env.ctrl.outstanding_reads()} and writes {env.ctrl.outstanding_writes()}")
+
+
+def taken_since(bench, cycle):
+    return {name: sum(1 for request in checker.completed if request.cycle > cycle)
+            for name, checker in bench.ports.items()}
 
 
 # -----------------------------------------------------------------------------
@@ -78,10 +98,8 @@ async def block_reset_mid_traffic(dut):
     reset = bench.sampler.attach(ResetChecker(bench.sampler, dut, ("tm_axi", "cpu_axi")))
     await start_bist(env)
     bench.launch(bursts=200, workers=3, gap=4)
-    await ClockCycles(dut.clk, 600)
-    open_mission = sum(checker.outstanding() for checker in bench.ports.values())
-    open_bist = env.ctrl.outstanding_reads() + env.ctrl.outstanding_writes()
-    assert open_mission and open_bist, f"nothing in flight at the reset: mission {open_mission}, controller {open_bist}"
+    await ClockCycles(dut.clk, 200)
+    await until_in_flight(dut, env, bench)
 
     # Controller, both masters and the block go into reset together
     bench.cancel()
@@ -128,13 +146,34 @@ async def block_reset_mid_traffic(dut):
 @cocotb.test()
 async def soft_reset_under_traffic(dut):
     env, bench = await bring_up(dut, seed=32)
+
+    # Online, BIST idle, bursts forwarded across the soft reset
+    bench.launch(bursts=40, workers=3, gap=8)
+    await ClockCycles(dut.clk, 400)
+    await env.write(CTRL, SOFT_RESET)
+    idle_reset = bench.sampler.cycle
+    status = await env.read(STATUS)
+    assert status & 0xF == STATE_IDLE and not status & SRST_BUSY, (
+        f"soft reset with the BIST idle: STATUS 0x{status:08x}, expected idle without SRST_BUSY"
+    )
+    await ClockCycles(dut.clk, 400)
+    taken = taken_since(bench, idle_reset)
+    assert all(taken.values()), f"mission traffic stopped at the soft reset: bursts taken after it {taken}"
+    await bench.join()
+    forwarded = bench.check_answers(0, bench.sampler.cycle + 1, forwarded=True)
+    assert bench.forward.bist_reads + bench.forward.bist_writes == 0, "BIST request with the BIST idle"
+
+    # Offline run with reads and writes in flight and mission bursts refused
     await start_bist(env)
-    bench.launch(bursts=60, workers=3, gap=4)
-    await ClockCycles(dut.clk, 500)
-    assert bench.forward.bist_reads + bench.forward.bist_writes > 0, "no BIST request before the soft reset"
+    offline = bench.sampler.cycle
+    bench.launch(bursts=100, workers=3, gap=12)
+    await until_in_flight(dut, env, bench)
+    reads_open = env.ctrl.outstanding_reads()
+    writes_open = env.ctrl.outstanding_writes()
 
     # The read's data is taken in the cycle after the write, before the reset reaches STATUS
     await env.write(CTRL, SOFT_RESET)
+    run_reset = bench.sampler.cycle
     await ClockCycles(dut.clk, 1)
     status = await env.read(STATUS)
     assert status & 0xF == STATE_IDLE, f"STATUS 0x{status:08x} right after the soft reset, expected idle"
@@ -142,23 +181,56 @@ async def soft_reset_under_traffic(dut):
     bist_after = bench.forward.bist_reads + bench.forward.bist_writes
     for _ in range(2000):
         status = await env.read(STATUS)
-        if not status & 0x20:
+        if not status & SRST_BUSY:
             break
-    assert not status & 0x20, f"SRST_BUSY still set: STATUS 0x{status:08x}"
+    assert not status & SRST_BUSY, f"SRST_BUSY still set: STATUS 0x{status:08x}"
     await ClockCycles(dut.clk, 200)
     assert bench.forward.bist_reads + bench.forward.bist_writes == bist_after, "BIST requests after the soft reset"
     stray = await env.read(STRAY_COUNT)
     assert stray == 0, f"late BIST responses counted as stray: STRAY_COUNT {stray}"
+    read_count = await env.read(READ_COUNT)
+    assert read_count == 0, f"late BIST reads counted: READ_COUNT {read_count}"
+    taken = taken_since(bench, run_reset)
+    assert all(taken.values()), f"mission traffic stopped at the soft reset: bursts taken after it {taken}"
 
-    # The BIST starts again beside the traffic
+    # Second soft reset with the BIST responses held at the controller
+    await env.write(CTRL, START)
+    await wait_state(env, {STATE_RUNNING})
+    await until_in_flight(dut, env, bench)
+    env.ctrl.hold_on["r"] = True
+    env.ctrl.hold_on["b"] = True
+    await env.write(CTRL, SOFT_RESET)
+    await ClockCycles(dut.clk, 1)
+    status = await env.read(STATUS)
+    assert status & 0xF == STATE_IDLE and status & SRST_BUSY, (
+        f"soft reset with BIST responses held: STATUS 0x{status:08x}, expected idle and SRST_BUSY"
+    )
+    await env.write(CTRL, START, error_expected=True)
+    await ClockCycles(dut.clk, 100)
+    env.ctrl.hold_on["r"] = False
+    env.ctrl.hold_on["b"] = False
+    for _ in range(2000):
+        status = await env.read(STATUS)
+        if not status & SRST_BUSY:
+            break
+    assert not status & SRST_BUSY, f"SRST_BUSY still set after the release: STATUS 0x{status:08x}"
+
+    # START as the first access once SRST_BUSY clears
     await env.write(CTRL, START)
     await wait_state(env, {STATE_RUNNING})
     await ClockCycles(dut.clk, 300)
     await env.write(CTRL, ABORT)
     await wait_state(env, {STATE_ABORTED}, limit=20000)
-
+    await env.write(MODE, MODE_ONLINE)
+    online = bench.sampler.cycle
     await bench.join()
+    refused = bench.check_answers(offline, online, forwarded=False)
+    forwarded_after = bench.check_answers(online, bench.sampler.cycle + 1, forwarded=True)
+
     bench.check_complete()
     bench.check_controller_memory(env.memory)
-    log.info(f"soft reset: bursts {dict(bench.counts)}, longest waits {bench.wait.report()}")
+    log.info(f"soft reset: {forwarded} bursts forwarded across the idle reset, {refused} refused across the run "
+             f"reset with {reads_open} reads and {writes_open} writes open, {forwarded_after} forwarded after "
+             f"the run, bursts {dict(bench.counts)}, longest waits {bench.wait.report()}")
+    assert refused and forwarded_after, "the traffic did not span the offline run"
     bench.assert_clean("soft reset")
