@@ -1,0 +1,3 @@
+-f rtl/ow_top.f
+-f rtl/checkers/checkers.f
+-f dv/models/macros.f
