@@ -256,6 +256,7 @@ Code  Name               Cause
 ====  =================  =======================================================
 0     NONE
 1     OPCODE             unknown opcode, or execution past instruction 63
+                         (ERROR_INDEX 63)
 2     EMPTY_ELEMENT      element op count 0 or above 6
 3     LOOP               loop count 0, last index not above the loop's own,
                          nesting deeper than four, or an inner loop ending
@@ -444,7 +445,9 @@ diagnostic   loops one element inside an active window    as online
 
 START first checks the map. A map error refuses the start and changes
 nothing else. An accepted START clears the failure log, every failure-map
-counter and the storm state. In offline mode STATE is
+counter, the write error capture and the storm state. A STATUS read that
+follows the START write already shows BUSY, and STATE shows waiting or running
+from the second cycle after the write. In offline mode STATE is
 1 until no mission transaction is outstanding and then 2. The run ends at END
 once every op has its response and every compare is logged, with STATE done.
 
@@ -620,7 +623,10 @@ never sees a read and a write to one address outstanding together.
 
 Steps on different addresses are otherwise independent and their ops may
 reach the controller in any order, so the log is in read-return order and not
-in program order.
+in program order. Passes that only read are not fenced, so reads of one
+address from consecutive read-only passes may reach the controller in either
+order. The record of a failing read names that read's own element, op and
+iteration.
 
 10.2 Mission traffic
 --------------------

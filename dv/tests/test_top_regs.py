@@ -41,6 +41,7 @@ ERROR_MAP = 6
 BLOCK_ID = 0x4F574D42
 
 STATE_IDLE = 0
+STATE_WAIT_DRAIN = 1
 STATE_RUNNING = 2
 STATE_DONE = 4
 STATE_ABORTED = 5
@@ -482,6 +483,35 @@ async def locked_while_busy(dut):
     await regs.expect(IRQ_STATUS, IRQ_DONE, mask=IRQ_DONE, what="DONE after abort")
     await regs.write(MODE, 1)
     await regs.expect(MODE, 1, what="MODE after the run")
+    finish(regs)
+
+
+@cocotb.test()
+async def status_right_after_commands(dut):
+    regs, controller = await bring_up(dut)
+    await regs.load_program([element_read(0), pause(4000), END])
+    await regs.write(MODE, 0)
+    controller.hold_on["r"] = True
+
+    # The first read after START already shows BUSY. The master is used
+    # directly, so the read follows the write with no idle cycle.
+    await regs.apb.write(CTRL, START)
+    status = int(await regs.apb.read(STATUS))
+    if not status & 0x10:
+        regs.fail(f"first STATUS after START without BUSY: 0x{status:08x}")
+    await regs.read(ID)
+    status = await regs.status()
+    if status & 0xF not in (STATE_WAIT_DRAIN, STATE_RUNNING):
+        regs.fail(f"STATUS two accesses after START: 0x{status:08x}, expected waiting or running")
+
+    # The first read after SOFT_RESET already shows SRST_BUSY or the idle state
+    await ClockCycles(dut.clk, 100)
+    await regs.apb.write(CTRL, SOFT_RESET)
+    status = int(await regs.apb.read(STATUS))
+    if not status & 0x20:
+        regs.fail(f"first STATUS after SOFT_RESET with a read held: 0x{status:08x}, expected SRST_BUSY")
+    controller.hold_on["r"] = False
+    await regs.wait_state({STATE_IDLE})
     finish(regs)
 
 

@@ -379,8 +379,8 @@ module ow_regs
   always_comb begin
     status_word        = '0;
     status_word[3:0]   = seq_ctl.state;
-    status_word[4]     = seq_ctl.busy;
-    status_word[5]     = share_ctl.soft_reset_busy;
+    status_word[4]     = run_busy;
+    status_word[5]     = reset_busy;
     status_word[6]     = fmap_ctl.log_full;
     status_word[7]     = fmap_ctl.bitmap_overflow;
     status_word[11:8]  = status_error;
