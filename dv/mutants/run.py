@@ -22,6 +22,25 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ("id", "file", "line", "class", "operator", "old", "new", "test")
 
 
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+WAIVER_LIMIT = 2
+
+
+def read_waivers():
+    """Surviving rows waived with a reason, at most WAIVER_LIMIT."""
+    waivers = {}
+    if WAIVERS.is_file():
+        for line in WAIVERS.read_text().splitlines():
+            if line and not line.startswith("#"):
+                fields = line.split("\t", 1)
+                if len(fields) != 2 or not fields[1].strip():
+                    sys.exit(f"{WAIVERS.relative_to(ROOT)}: no reason in '{line}'")
+                waivers[fields[0]] = fields[1].strip()
+    if len(waivers) > WAIVER_LIMIT:
+        sys.exit(f"{len(waivers)} waived mutants, at most {WAIVER_LIMIT} are allowed")
+    return waivers
+
+
 def read_table():
     rows = []
     for line in TABLE.read_text().splitlines():
@@ -119,6 +138,12 @@ def main():
     if not rows:
         sys.exit("no mutant to run")
     tests = {test.name: test for test in regression.read_lists()[0]}
+    waivers = read_waivers()
+    unknown = sorted(set(waivers) - {row["id"] for row in read_table()})
+    if unknown:
+        sys.exit(f"waivers name no row of the table: {', '.join(unknown)}")
+    waived = [row for row in rows if row["id"] in waivers]
+    rows = [row for row in rows if row["id"] not in waivers]
 
     # Unmutated runs
     clean = WORK / "clean"
@@ -128,7 +153,10 @@ def main():
         outcomes = pool.map(lambda name: run_test(clean, name, arguments.timeout)[0], names)
         baseline = dict(zip(names, outcomes))
 
-    counts = {"killed": 0, "survived": 0, "not judged": 0}
+    counts = {"killed": 0, "survived": 0, "not judged": 0, "waived": len(waived)}
+    for row in waived:
+        location = f"{row['file']}:{row['line']}"
+        print(f"{row['id']:5} {'waived':11} {location:36} {'-':24} {waivers[row['id']]}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = {pool.submit(judge, row, tests, baseline, arguments.timeout): row for row in rows}
         results = {futures[future]["id"]: future.result() for future in concurrent.futures.as_completed(futures)}
@@ -139,7 +167,8 @@ def main():
         detail = " ".join(detail.split())[:100]
         print(f"{row['id']:5} {verdict:11} {location:36} {row['test']:24} {detail}")
 
-    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {counts['not judged']} not judged")
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['not judged']} not judged, {counts['waived']} waived")
     return 0 if counts["killed"] == len(rows) else 1
 
 
