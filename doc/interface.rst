@@ -473,8 +473,8 @@ A write of CTRL.SOFT_RESET returns the sequencer, issue, compare and the
 failure map's control state to reset in the next cycle. STATE becomes idle,
 the log becomes empty and the counters are cleared. BIST responses that
 arrive afterwards are consumed and dropped without being counted as stray.
-STATUS.SRST_BUSY stays set, and START is refused, until no BIST ID is
-outstanding. Mission traffic is not affected. A controller that never answers
+STATUS.SRST_BUSY is set in the STATUS read that follows the write and stays
+set, and START is refused, until no BIST ID is outstanding. Mission traffic is not affected. A controller that never answers
 leaves SRST_BUSY set until the block reset.
 
 8 Data and compare

@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import Timer, FallingEdge, ReadOnly, RisingEdge
 
 from issue_env import (BG_CHECKER, BG_COLSTR, BG_KEYED, BG_ROWSTR, BG_SOLID, IssueEnv,
                        Program, pack_phys)
@@ -22,7 +22,9 @@ STREAM_TARGET = 0.9
 # Helpers
 # ============================================================================
 async def start(dut, rng, log):
-    cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+    # Reset and idle inputs settle before the first clock edge, so no check
+    # sees the random start state with reset released
+    dut.clk.value = 0
     dut.rst_n.value = 0
     dut.seed.value = SEED
     dut.bg_word.value = BG_WORD
@@ -32,6 +34,8 @@ async def start(dut, rng, log):
                  "r_id", "r_data", "r_check", "r_resp", "r_last", "b_id", "b_resp",
                  "step_valid", "ar_ready", "aw_ready", "w_ready", "r_valid", "b_valid"):
         getattr(dut, name).value = 0
+    await Timer(1, "ns")
+    cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
     for _ in range(4):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1

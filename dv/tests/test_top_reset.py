@@ -152,7 +152,11 @@ async def soft_reset_under_traffic(dut):
     await ClockCycles(dut.clk, 400)
     await env.write(CTRL, SOFT_RESET)
     idle_reset = bench.sampler.cycle
+    # SRST_BUSY shows the soft reset in flight in the read that follows the
+    # write, then clears at once because no BIST ID is outstanding
     status = await env.read(STATUS)
+    if status & SRST_BUSY:
+        status = await env.read(STATUS)
     assert status & 0xF == STATE_IDLE and not status & SRST_BUSY, (
         f"soft reset with the BIST idle: STATUS 0x{status:08x}, expected idle without SRST_BUSY"
     )

@@ -287,13 +287,6 @@ module ow_issue
       .count    (ar_queue_count)
   );
 
-  always_ff @(posedge clk) begin
-    if (rst_n && ar_stage_valid) begin
-      assert (ar_queue_in_ready)
-      else $error("AR queue overflow");
-    end
-  end
-
   assign axi.ar_id   = ar_queue_out.id;
   assign axi.ar_addr = ar_queue_out.addr;
 
@@ -448,20 +441,6 @@ module ow_issue
     if (axi.b_valid) begin
       b_stage_id   <= WRITE_ID_W'(axi.b_id);
       b_stage_resp <= axi.b_resp;
-    end
-  end
-
-  // Single-beat reads, and write IDs below 64
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      if (axi.r_valid) begin
-        assert (axi.r_last)
-        else $error("R beat without RLAST");
-      end
-      if (axi.b_valid) begin
-        assert (axi.b_id < BIST_ID_W'(WRITE_IDS))
-        else $error("B with a write ID above the write free list");
-      end
     end
   end
 

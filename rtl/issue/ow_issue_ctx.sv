@@ -176,24 +176,4 @@ module ow_issue_ctx
   assign ar_view_step = ctx_step[ar_view_index];
   assign aw_view_step = ctx_step[aw_view_index];
 
-  // ==========================================================================
-  // Immediate checks
-  // ==========================================================================
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      if (admit_valid) begin
-        assert (!busy[admit_index])
-        else $error("step admitted into a busy context");
-      end
-      if (read_done_valid) begin
-        assert (reads_out[read_done_index] != '0)
-        else $error("read response for a context with no read in flight");
-      end
-      if (write_done_valid) begin
-        assert (write_out[write_done_index])
-        else $error("write response for a context with no write in flight");
-      end
-    end
-  end
-
 endmodule

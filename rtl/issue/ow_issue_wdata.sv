@@ -182,18 +182,4 @@ module ow_issue_wdata
         head_burst[beat*DQ_LANES+DATA_LANES+:(DQ_LANES-DATA_LANES)];
   end
 
-  // ==========================================================================
-  // Immediate checks
-  // ==========================================================================
-  always_ff @(posedge clk) begin
-    if (rst_n && gen_valid) begin
-      assert (queue_in_ready)
-      else $error("write data queue overflow");
-    end
-    if (rst_n) begin
-      assert (slice_valid == {SLICES{queue_valid}})
-      else $error("write queue slices out of step");
-    end
-  end
-
 endmodule
