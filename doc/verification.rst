@@ -340,13 +340,14 @@ Streaming at 0.9 bursts a cycle                 streaming_rate
 
 The following are not covered by these tests or are open.
 
-- Mission traffic is held idle. Offline-mode SLVERR answers, mission traffic
-  during a soft reset, online and diagnostic modes, windows, hammer, pause,
+- Mission traffic is held idle. Offline-mode SLVERR answers and mission
+  traffic during a soft reset are exercised by the mission tests, and hammer
+  by top_hammer_one_at_a_time. Online and diagnostic runs, windows, pause,
   the bitmap and the classifier are not exercised here.
 - The tests run on the team simulator and on Verilator. Line and branch
-  coverage from the Verilator runs has not been read yet.
+  coverage of every test list together is reported by ``make coverage``.
 - Reads in back-to-back read-only passes are not checked, for the reason
   given in section 3.1. The random programs put a write in every element.
-- A STATUS read issued in the cycle after a START or ABORT write completes
-  still shows the previous state. The specification does not bound this
-  delay, so the tests wait for the interrupt status instead.
+- A STATUS read that follows a START write shows BUSY, but STATE can still
+  show the previous state for two cycles, as the specification allows, so
+  the tests wait for the interrupt status instead.
