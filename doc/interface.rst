@@ -142,6 +142,8 @@ cases below.
 - The write is to MAP while a window of the active set is valid, because the
   firewall decodes mission addresses with the map.
 - The write sets ``MODE`` to 3 or a port weight to 0 or above 4.
+- The write sets ``CTRL.CLASSIFY`` while ``STATUS.BUSY`` or
+  ``STATUS.CLASSIFY_BUSY`` is set.
 
 Reserved bits read as zero and are ignored on write.
 
@@ -598,6 +600,54 @@ LOG_DROPPED increments.
 A BIST write whose B response is not OKAY increments WRITE_ERR_COUNT. The
 first of a run is captured in WERR_ADDR and WERR_INFO and raises IRQ
 WRITE_ERROR. Write errors never write the log.
+
+9.4 Row bitmap
+--------------
+
+The bitmap holds one bit per bank and row of a window of 4,096 rows of one
+rank: rows F to F + 4,095 of rank R, where BITMAP_BASE gives F and R. Rows
+above 0x1FFFF do not exist, so a window near the top of the row range is
+shorter. The bit of row offset *o* = row − F and bank *k* = {bank group, bank}
+is bit *o* × 16 + *k* of the 65,536-bit map, which is bit 64 × *w* + *i* of 64-bit
+word *w*. BITMAP\ *j* reads bits 32 × (*j* mod 2) + 31 down to 32 × (*j* mod 2) of
+word *j* div 2.
+
+Every failing read with a data fail sets its bit, whether it is logged or
+not. A failing read of another rank or of a row outside the window increments
+BITMAP_OVF instead, and the first of a run sets STATUS.BITMAP_OVERFLOW and
+raises IRQ BITMAP_OVF. Reads with an error response do not touch the bitmap.
+START clears the bitmap, BITMAP_OVF and STATUS.BITMAP_OVERFLOW, and a word
+reads as zero from then until its first fail.
+
+A bank row count per bank counts the bits of that bank that are set, so it
+is the number of failing rows of the bank inside the window.
+
+9.5 Classifier
+--------------
+
+CTRL.CLASSIFY starts the classifier, which reads the log records 0 to
+LOG_COUNT − 1 in order and writes the CLASS field of each. STATUS.CLASSIFY_BUSY
+is set until the last record is written, and log words read meanwhile may
+show either class. CLASSIFY while STATUS.BUSY or STATUS.CLASSIFY_BUSY is set
+returns PSLVERR and has no effect. A record of type 1 is given class 0. A
+record of type 0 is given the first class in the table below whose rule holds
+for it, with the counters, storms, row table and bank row counts as they are
+when the classifier reads it, and *TL*, *TR* and *TC* the thresholds of
+section 9.2.
+
+=====  ========  ==============================================================
+Class  Name      Rule
+=====  ========  ==============================================================
+4      DQ        *TL* is not 0 and every lane of the DQ mask is masked by a
+                 lane storm
+3      column    *TC* is not 0 and COL_COUNT of the record's column is at
+                 least *TC*
+2      row       *TR* is not 0 and the row table holds the record's row key
+                 with a count of at least *TR*
+5      bank      the record's rank is R and the bank row count of its bank is
+                 at least 16
+1      cell      every other record
+=====  ========  ==============================================================
 
 10 Ordering
 ===========
