@@ -10,13 +10,12 @@ ow_fmap failure map
 ========
 
 ow_fmap counts every returned BIST read, keeps the DQ and column fail
-counters, the lane, row and column storm state and the 256-record failure
-log, and captures write error responses. It takes one compare result a cycle
-with ``result.ready`` tied high and processes the reads in the order in which
-they arrive, which is read-return order. The register block forwards every
-APB read of the failure map's address set over ``ow_fmap_ctl_if``. The row
-bitmap and the classifier are not built. Their registers read as zero and
-their status bits and events stay low.
+counters, the lane, row and column storm state, the 256-record failure log
+and the row bitmap, captures write error responses and classifies the log
+on command. It takes one compare result a cycle with ``result.ready`` tied
+high and processes the reads in the order in which they arrive, which is
+read-return order. The register block forwards every APB read of the failure
+map's address set over ``ow_fmap_ctl_if``.
 
 The unit is split into the modules listed in the table below.
 
@@ -29,6 +28,8 @@ ow_fmap_cols      COL_COUNT and column storms
 ow_fmap_rowtab    16-entry row table and row storms
 ow_fmap_log       logging decision, log counters, four log banks
 ow_fmap_werr      WRITE_ERR_COUNT and the first write error
+ow_fmap_bitmap    row bitmap, BITMAP_OVF and the bank row counts
+ow_fmap_classify  classifier
 ow_fmap_regs      register reads
 ================  ===========================================================
 
@@ -41,11 +42,14 @@ clk         in     1                    320 MHz clock
 rst_n       in     1                    block reset, synchronous
 bist_rst_n  in     1                    BIST reset, low with ``rst_n`` or
                                         after a soft reset
-cfg         modp.  ow_cfg_if.unit       lane, row and column thresholds
+cfg         modp.  ow_cfg_if.unit       lane, row and column thresholds,
+                                        bitmap rank and first row
 run         modp.  ow_run_if.fmap       ``run_start``, ``fmap_busy``
 result      modp.  ow_cmp_if.sink       compare results, ready tied high
 werr        modp.  ow_werr_if.sink      write error responses
-ctl         modp.  ow_fmap_ctl_if.fmap  register reads, LOG_FULL, events
+ctl         modp.  ow_fmap_ctl_if.fmap  register reads, classify command,
+                                        LOG_FULL, BITMAP_OVERFLOW,
+                                        CLASSIFY_BUSY, events
 ==========  =====  ===================  ======================================
 
 2 Read processing
@@ -66,6 +70,9 @@ Stage    Contents
 4        record write into its log bank
 =======  =====================================================================
 
+The bitmap takes the failing reads of stage 2 into a pipeline of its own,
+described in section 3.
+
 Every piece of state is read and written in one stage. The lane counters,
 the 128 column counters and the row table are flops, and the stage that
 reads them for a read also writes them at the end of the same cycle. The next
@@ -74,8 +81,9 @@ entry or not, and no bypass between stages is needed. LOG_COUNT is handled in
 the same way in stage 3. The result equals one-at-a-time processing in
 return order.
 
-``fmap_busy`` is set while a read is in stages 1 to 4. It is a register
-output, because a result on ``ow_cmp_if`` is still covered by ``cmp_busy``.
+``fmap_busy`` is set while a read is in stages 1 to 4 or in the bitmap
+pipeline. It is a register output, because a result on ``ow_cmp_if`` is
+still covered by ``cmp_busy``.
 
 In stage 2 the row table path is a 23-bit compare against 16 keys, a
 one-hot select of the hit entry's count and a compare with the row
@@ -106,7 +114,8 @@ A record is written for every error response and for every failing read that
 the storm rules of the specification do not suppress. A data record carries
 the new storm lanes, the row and column storm flags and both masks of the
 read. An error record carries the response, the address and the program
-fields, with masks and storm fields zero. CLASS is always zero.
+fields, with masks and storm fields zero. CLASS is zero until the classifier
+writes it (section 4).
 
 The log RAM is four banks, each an ``ow_ram_sp`` of 64 × 256 bits on one
 fakeram7_64x256. Bits [1:0] of the record index select the bank and bits
@@ -123,7 +132,105 @@ to its own bank therefore waits exactly one cycle. The four macros take
 an area of 6,070 in the unit of their Liberty files, against 2,752 for the
 one fakeram7_256x256 that would hold the log without banks.
 
-3 Write errors
+3 Row bitmap
+============
+
+3.1 Layout
+----------
+
+The bitmap is an ``ow_ram_1r1w`` of 1,024 words of 64 bits, which the
+wrapper builds from eight fakeregfile_128x64 macros. A failing read of rank
+R with a row offset *o* = row − F below 4,096 sets bit {o[1:0], bank group,
+bank} of word o[11:2], where F and R come from BITMAP_BASE. Every other
+failing read increments BITMAP_OVF. The first of a run sets
+``bitmap_overflow`` and pulses ``ev_bitmap_overflow`` in the next cycle.
+
+A run start clears a vector of 1,024 word valid flops instead of the RAM.
+A word whose valid bit is clear reads as zero, and its first update writes
+the whole word with one bit set, so there is no sweep that a fail right
+after the start could race.
+
+3.2 Read-modify-write
+---------------------
+
+The update pipeline has the stages listed in the table below.
+
+=======  =====================================================================
+Stage    Contents
+=======  =====================================================================
+1        window check in stage 2 of the read pipeline, overflow flag
+2        update queue head, RAM read when the word holds data
+3        merge with the old word, RAM write, word valid bit
+4        bank row count increment when the bit was clear
+=======  =====================================================================
+
+An update reads the RAM in stage 2 only when its word is valid and is not
+the word written by stage 3 in the same cycle. A read and a write of one
+word at one edge return the old word, so stage 3 takes the word written at
+the previous edge from a forwarding register when the words match, the RAM
+output when it read, and zero otherwise. Updates of one word in
+consecutive cycles therefore see each other, and the map takes one update
+a cycle without a stall.
+
+The 16 bank row counts are 13-bit flops. A count increments in stage 4 when
+its bank's bit went from 0 to 1, so it equals the number of set bits of that
+bank.
+
+3.3 Register reads
+------------------
+
+BITMAP\ *j* reads half *j* mod 2 of word *j* div 2. The register read shares
+the RAM read port with stage 2, which has priority. A cycle in which the
+queue head needs no read, or in which the queue is empty, is free for the
+register read. A register read that finds the port taken still takes it
+while the update queue holds fewer than 15 updates, and the head update
+waits in the queue. The queue has 16 entries on flops (``ow_fifo``) and is
+empty while no register read has taken the port, so it adds no latency in
+normal operation. A read is answered from the RAM output, from the
+forwarding register when stage 3 wrote its word at the edge of the read,
+or as zero when its word is not valid.
+
+The bound of 8 cycles therefore holds as long as at most 15 register reads
+take the port between two free cycles. At one register read every 6 cycles
+that covers 90 cycles in which every update needs the RAM. A longer
+run of failing reads that each hit a different word already written in the
+run holds the register read beyond the bound (``test_bitmap_reads_saturated``
+fails for this reason). Only more read bandwidth, for example a second copy
+of the bitmap, removes this limit.
+
+4 Classifier
+============
+
+A ``classify`` pulse starts a pass over records 0 to LOG_COUNT − 1 in index
+order. ``classify_busy`` is the pulse itself or any pass state, so the STATUS
+read that follows the CLASSIFY write already shows CLASSIFY_BUSY. The pass
+has the stages listed in the table below, one record a stage.
+
+=======  =====================================================================
+Stage    Contents
+=======  =====================================================================
+1        log bank read of the next record
+2        record register
+3        rules and class
+4        write back of the record with its CLASS field
+=======  =====================================================================
+
+A record is written back three cycles after its read, and records are read
+at consecutive indices, so its bank is not read again before the write. The
+classifier reads only in cycles in which no register read of the log waits,
+and a register read waits for a classifier write to its bank as for a
+record write, at most one cycle.
+
+The rules of the specification are evaluated on flops only: the masked
+lanes, a second read port of the 128 column counters, a second lookup of
+the 16-entry row table and the 16 bank row counts. A type 1 record is given
+class 0.
+
+A run start, ``rst_n`` and ``bist_rst_n`` stop a pass. ow_regs refuses
+CLASSIFY while BUSY or CLASSIFY_BUSY is set, so records are not written by
+a run during a pass.
+
+5 Write errors
 ==============
 
 A cycle with ``werr.valid`` and a response other than OKAY increments
@@ -132,16 +239,17 @@ captured in WERR_ADDR and WERR_INFO and pulses ``ev_write_error`` in the next
 cycle. Write errors are independent of the read pipeline and can arrive in
 the same cycle as any read.
 
-4 Clears and resets
+6 Clears and resets
 ===================
 
 A run start, ``rst_n`` and ``bist_rst_n`` each clear the log, every counter,
-the storm state, the row table and the write error capture, and drop the
-reads in the pipeline. A result that arrives in the cycle of a run start is
+the storm state, the row table, the write error capture, the bitmap's word
+valid bits, BITMAP_OVF, the bitmap overflow status and the bank row counts,
+stop the classifier, and drop the reads in the pipeline. A result that arrives in the cycle of a run start is
 dropped. The register read sequencer runs on ``rst_n`` alone, so a soft
 reset never drops a read that the APB is waiting for.
 
-5 Register reads
+7 Register reads
 ================
 
 A request is taken from idle in a cycle with ``rd_req`` set. ``rd_addr`` is
@@ -155,39 +263,52 @@ latencies are listed in the table below, counted from the first cycle of
 Address                                  Cycles to ``rd_ack``
 =======================================  ====================================
 counters, row table, zero registers      2
+bitmap word, port free or taken          3
 log word, bank free                      4
-log word, bank written in stage 4        5
+log word, bank written                   5
 =======================================  ====================================
 
 ow_regs raises ``rd_req`` in the first cycle of the APB access phase, so the
 APB wait is the number of cycles to ``rd_ack``. Every read is therefore
 answered within the 8 cycles of the specification's access rules, also while
-records are written back to back. Addresses in
-the set that hold no register (0x320 to 0x3FC, 0x680 to 0x6FC and the bitmap)
-read as zero.
+records are written back to back or classified, except for the bitmap case
+of section 3.3. Addresses in the set that hold no register (0x320 to 0x3FC
+and 0x680 to 0x6FC) read as zero.
 
-6 Checks
+8 Checks
 ========
 
 The bound checkers are listed in the table below.
 
-================  ============================================================
-Checker           Properties
-================  ============================================================
-ow_fmap_chk       result ready held high, busy in the cycle after a result,
-                  ``rd_ack`` a single-cycle pulse with a request, the
-                  address held while waiting, every register read, log
-                  words included, answered after at most 8 wait cycles,
-                  write error event only with a capture
-ow_fmap_chk_log   LOG_COUNT at most 256, LOG_FULL exactly at 256, the full
-                  event only on the 256th record, LOG_COUNT steps by at
-                  most one, records written at consecutive indices, a bank
-                  written at most once in four cycles, never a read and a
-                  write of one bank in one cycle, a bank read only on
-                  request, a waiting read granted in the next cycle
-================  ============================================================
+====================  ============================================================
+Checker               Properties
+====================  ============================================================
+ow_fmap_chk           result ready held high, busy in the cycle after a result,
+                      ``rd_ack`` a single-cycle pulse with a request, the
+                      address held while waiting, every register read, log
+                      words included, answered after at most 8 wait cycles,
+                      write error event only with a capture
+ow_fmap_chk_log       LOG_COUNT at most 256, LOG_FULL exactly at 256, the full
+                      event only on the 256th record, LOG_COUNT steps by at
+                      most one, records written at consecutive indices, a bank
+                      written at most once in four cycles, never a read and a
+                      write of one bank in one cycle, a bank read only on
+                      request, a waiting read granted in the next cycle, no
+                      classifier write beside a record write, a classifier read
+                      only of a free bank, no register read of a bank that the
+                      classifier writes
+ow_fmap_chk_bitmap    an update keeps every bit of the update of the same word
+                      before it, the written word holds the old word and the
+                      new bit, one write an update, no update read of the word
+                      written in the same cycle, one RAM read a cycle, the
+                      update queue never full, a register read granted within
+                      4 cycles
+ow_fmap_chk_classify  a pass within 262 cycles not held by register reads, no
+                      read while a register read waits, records read and
+                      written back at consecutive indices
+====================  ============================================================
 
-7 Verification
+9 Verification
 ==============
 
 The unit testbench (``dv/tb/ow_fmap_tb.sv``, tests in ``test_fmap.py``)
@@ -197,7 +318,8 @@ after ``rd_ack``. After each scenario it waits for ``fmap_busy`` to fall,
 then reads every register of section 4.3 and every word of every logged
 record and compares them, the LOG_FULL status and the event counts with
 ``dv/models/fmap_unit_model.py``, a model of section 9 written from the
-specification. The tests are listed in the table below.
+specification. The bitmap words with a bit set and six fixed words are read
+after each scenario as well. The tests are listed in the table below.
 
 ==================================  ==============================================
 Test                                Stimulus
@@ -224,6 +346,32 @@ test_log_reads_back_to_back_writes  three rounds of 300 records on consecutive
 test_reset_mid_traffic              each reset alone with reads in every stage and
                                     in the reset cycle, then a register read in
                                     the first cycle after a block reset
+test_bitmap_window                  fails on the first and last window rows, below
+                                    and above the window and in other ranks, error
+                                    and passing reads, then a window at the top of
+                                    the row range
+test_bitmap_back_to_back            every bit of one word on consecutive cycles,
+                                    repeated bits, two and three words alternating
+test_bitmap_bank_counts             16 and 15 failing rows of two banks with
+                                    repeats, then a classifier pass
+test_bitmap_overflow_status         BITMAP_OVF, its status and event across a run
+                                    start and a soft reset
+test_bitmap_cleared_by_start        a second run on words of the first, with fails
+                                    in the start cycle and right after it
+test_bitmap_reads_during_updates    bitmap words read while 70 % of 1,500 cycles
+                                    bring a fail, every read within 8 cycles and
+                                    between the bits set 8 cycles before its
+                                    request and the bits of the run
+test_bitmap_reads_saturated         bitmap words read while every cycle brings a
+                                    fail on a different valid word, fails on the
+                                    limit of section 3.3
+test_classify_classes               every class, records that meet two rules, a
+                                    second pass
+test_classify_thresholds_off        thresholds of zero leave bank and cell
+test_classify_empty_and_restart     a pass on an empty log and a run start in the
+                                    middle of a pass
+test_classify_log_reads             log words read while a full log is classified,
+                                    each showing either class
 ==================================  ==============================================
 
 The tests run in ``make test``.

@@ -4,8 +4,8 @@
 
 """Transaction model of the failure map, one read at a time in return order.
 
-Built from the interface specification, sections 4.2, 4.3 and 9. The bitmap
-and classifier are not modelled, so their registers read zero.
+Built from the interface specification, sections 4.2, 4.3 and 9, including
+the row bitmap of 9.4 and the classifier of 9.5.
 """
 
 LANES = 72
@@ -34,9 +34,28 @@ DQ_COUNT = 0x200
 COL_COUNT = 0x400
 ROW_KEY = 0x600
 LOG_BASE = 0x1000
+BITMAP_BASE = 0x4000
 
-# Addresses in the set that hold no register, or the bitmap, and read as zero
-ZERO_OFFSETS = (0x320, 0x3FC, 0x680, 0x6FC, 0x4000, 0x4004, 0x5FFC)
+# Row bitmap
+BITMAP_ROWS = 4096
+BITMAP_WORDS = 1024
+BANKS = 16
+BANK_FULL = 16
+LAST_ROW = 0x1FFFF
+
+# Classes
+CLASS_NONE = 0
+CLASS_CELL = 1
+CLASS_ROW = 2
+CLASS_COLUMN = 3
+CLASS_DQ = 4
+CLASS_BANK = 5
+
+# Addresses in the set that hold no register and read as zero
+ZERO_OFFSETS = (0x320, 0x3FC, 0x680, 0x6FC)
+
+# Bitmap words read after every scenario besides the words with a bit set
+BITMAP_SAMPLE_WORDS = (0, 1, 2, 511, 512, 1023)
 
 SCALAR_OFFSETS = (LOG_COUNT, LOG_DROPPED, SUPPRESSED, READ_ERR_COUNT, WRITE_ERR_COUNT,
                   WERR_ADDR_LO, WERR_ADDR_HI, WERR_INFO, BITMAP_OVF, READ_COUNT, FAIL_COUNT)
@@ -80,12 +99,16 @@ def pack_record(record):
 
 
 class FmapModel:
-    def __init__(self, lane_threshold=0, row_threshold=0, col_threshold=0):
+    def __init__(self, lane_threshold=0, row_threshold=0, col_threshold=0, bitmap_rank=0,
+                 bitmap_row_first=0):
         self.lane_threshold = lane_threshold
         self.row_threshold = row_threshold
         self.col_threshold = col_threshold
+        self.bitmap_rank = bitmap_rank
+        self.bitmap_row_first = bitmap_row_first
         self.log_full_events = 0
         self.write_error_events = 0
+        self.bitmap_overflow_events = 0
         self.clear()
 
     # ------------------------------------------------------------------------
@@ -105,6 +128,10 @@ class FmapModel:
         self.suppressed = 0
         self.write_err_count = 0
         self.werr = None        # (id, resp, addr) of the first write error
+        self.bitmap = [0] * BITMAP_WORDS
+        self.bank_rows = [0] * BANKS
+        self.bitmap_ovf = 0
+        self.bitmap_overflow = False
 
     # ------------------------------------------------------------------------
     # One returned read
@@ -121,6 +148,8 @@ class FmapModel:
             return
         if not fail:
             return
+
+        self._bitmap(phys)
 
         # Step 1: counters
         self.fail_count = sat_inc(self.fail_count, MAX32)
@@ -175,6 +204,23 @@ class FmapModel:
         else:
             self.suppressed = sat_inc(self.suppressed, MAX32)
 
+    def _bitmap(self, phys):
+        fields = unpack_phys(phys)
+        first = self.bitmap_row_first
+        last = min(first + BITMAP_ROWS - 1, LAST_ROW)
+        if fields["rank"] != self.bitmap_rank or not first <= fields["row"] <= last:
+            self.bitmap_ovf = sat_inc(self.bitmap_ovf, MAX32)
+            if not self.bitmap_overflow:
+                self.bitmap_overflow = True
+                self.bitmap_overflow_events += 1
+            return
+        bank = (fields["bank_group"] << 2) | fields["bank"]
+        position = (fields["row"] - first) * BANKS + bank
+        word, bit = divmod(position, 64)
+        if not (self.bitmap[word] >> bit) & 1:
+            self.bitmap[word] |= 1 << bit
+            self.bank_rows[bank] += 1
+
     def _log(self, record):
         if len(self.log) < LOG_DEPTH:
             self.log.append(pack_record(record))
@@ -182,6 +228,35 @@ class FmapModel:
                 self.log_full_events += 1
         else:
             self.dropped = sat_inc(self.dropped, MAX32)
+
+    # ------------------------------------------------------------------------
+    # Classifier
+    # ------------------------------------------------------------------------
+    def record_class(self, word):
+        if word & 0x3 != KIND_DATA:
+            return CLASS_NONE
+        phys = (word >> 32) & 0x3FFFFFFF
+        fields = unpack_phys(phys)
+        dq_mask = (word >> 72) & ((1 << LANES) - 1)
+        if self.lane_threshold and dq_mask & ~self.masked == 0:
+            return CLASS_DQ
+        if self.col_threshold and self.col_count[fields["col"]] >= self.col_threshold:
+            return CLASS_COLUMN
+        key = row_key(phys)
+        entry = next((e for e in self.rows if e[0] == key), None)
+        if self.row_threshold and entry is not None and entry[1] >= self.row_threshold:
+            return CLASS_ROW
+        bank = (fields["bank_group"] << 2) | fields["bank"]
+        if fields["rank"] == self.bitmap_rank and self.bank_rows[bank] >= BANK_FULL:
+            return CLASS_BANK
+        return CLASS_CELL
+
+    def classify(self):
+        for index, word in enumerate(self.log):
+            self.log[index] = (word & ~(0x7 << 26)) | (self.record_class(word) << 26)
+
+    def classes(self):
+        return [(word >> 26) & 0x7 for word in self.log]
 
     # ------------------------------------------------------------------------
     # Write error responses
@@ -222,7 +297,7 @@ class FmapModel:
                 return (addr >> 32) & 0xFF
             return bist_id | (resp << 8) | (1 << 31)
         if offset == BITMAP_OVF:
-            return 0
+            return self.bitmap_ovf
         if offset == READ_COUNT:
             return self.read_count
         if offset == FAIL_COUNT:
@@ -243,6 +318,9 @@ class FmapModel:
             if index >= len(self.log):
                 return None     # undefined
             return (self.log[index] >> (32 * word)) & MAX32
+        if BITMAP_BASE <= offset < BITMAP_BASE + 8 * BITMAP_WORDS:
+            index = (offset - BITMAP_BASE) // 4
+            return (self.bitmap[index // 2] >> (32 * (index % 2))) & MAX32
         return 0
 
     def register_offsets(self):
@@ -252,7 +330,14 @@ class FmapModel:
         offsets += [COL_COUNT + 4 * col for col in range(COLUMNS)]
         offsets += [ROW_KEY + 4 * word for word in range(2 * ROW_ENTRIES)]
         offsets += [LOG_BASE + 4 * word for word in range(8 * len(self.log))]
+        offsets += self.bitmap_offsets()
         return offsets
+
+    def bitmap_offsets(self):
+        """Both halves of every word with a bit set, and a few fixed words."""
+        words = sorted(set(BITMAP_SAMPLE_WORDS)
+                       | {index for index, word in enumerate(self.bitmap) if word})
+        return [BITMAP_BASE + 8 * word + 4 * half for word in words for half in range(2)]
 
     # ------------------------------------------------------------------------
     # Record fields, for checks on the stimulus

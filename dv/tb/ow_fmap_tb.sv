@@ -13,6 +13,8 @@ module ow_fmap_tb
     input  logic [THRESHOLD_W-1:0] cfg_lane_threshold,
     input  logic [THRESHOLD_W-1:0] cfg_row_threshold,
     input  logic [THRESHOLD_W-1:0] cfg_col_threshold,
+    input  logic [     RANK_W-1:0] cfg_bitmap_rank,
+    input  logic [      ROW_W-1:0] cfg_bitmap_row_first,
     input  logic                   run_start,
     output logic                   fmap_busy,
 
@@ -72,8 +74,8 @@ module ow_fmap_tb
   assign cfg.lane_threshold      = cfg_lane_threshold;
   assign cfg.row_threshold       = cfg_row_threshold;
   assign cfg.col_threshold       = cfg_col_threshold;
-  assign cfg.bitmap_rank         = '0;
-  assign cfg.bitmap_row_first    = '0;
+  assign cfg.bitmap_rank         = cfg_bitmap_rank;
+  assign cfg.bitmap_row_first    = cfg_bitmap_row_first;
   assign cfg.windows             = '0;
   assign cfg.window_commit       = 1'b0;
 

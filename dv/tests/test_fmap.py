@@ -8,7 +8,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from fmap_unit_model import KIND_DATA, KIND_ERROR, LOG_BASE, LOG_COUNT, FmapModel
+from fmap_unit_model import (BITMAP_BASE, BITMAP_OVF, CLASS_BANK, CLASS_CELL, CLASS_COLUMN,
+                             CLASS_DQ, CLASS_NONE, CLASS_ROW, KIND_DATA, KIND_ERROR, LOG_BASE,
+                             LOG_COUNT, FmapModel)
 
 LANES = 72
 BEATS = 8
@@ -62,11 +64,13 @@ def error_read(phys, resp, element=1, op=0, iteration=0):
 # Testbench
 # ============================================================================
 class Bench:
-    def __init__(self, dut, lane=0, row=0, col=0):
+    def __init__(self, dut, lane=0, row=0, col=0, bitmap_rank=0, bitmap_row_first=0):
         self.dut = dut
-        self.model = FmapModel(lane, row, col)
+        self.model = FmapModel(lane, row, col, bitmap_rank, bitmap_row_first)
         self.ev_log_full = 0
         self.ev_write_error = 0
+        self.ev_bitmap_overflow = 0
+        self.cycle = 0
         self.max_ack = 0
         self.ack_counts = {}
 
@@ -87,6 +91,7 @@ class Bench:
             getattr(dut, name).value = 0
         self.set_thresholds(self.model.lane_threshold, self.model.row_threshold,
                             self.model.col_threshold)
+        self.set_window(self.model.bitmap_rank, self.model.bitmap_row_first)
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -102,19 +107,24 @@ class Bench:
         self.dut.cfg_row_threshold.value = row
         self.dut.cfg_col_threshold.value = col
 
+    def set_window(self, rank, row_first):
+        self.model.bitmap_rank = rank
+        self.model.bitmap_row_first = row_first
+        self.dut.cfg_bitmap_rank.value = rank
+        self.dut.cfg_bitmap_row_first.value = row_first
+
     async def monitor(self):
         dut = self.dut
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
+            self.cycle += 1
             if int(dut.rst_n.value) == 0:
                 continue
             assert int(dut.res_ready.value) == 1, "result ready dropped"
-            assert int(dut.bitmap_overflow.value) == 0
-            assert int(dut.classify_busy.value) == 0
-            assert int(dut.ev_bitmap_overflow.value) == 0
             self.ev_log_full += int(dut.ev_log_full.value)
             self.ev_write_error += int(dut.ev_write_error.value)
+            self.ev_bitmap_overflow += int(dut.ev_bitmap_overflow.value)
 
     # ------------------------------------------------------------------------
     # Stimulus
@@ -173,6 +183,25 @@ class Bench:
             self.model.clear()
         await RisingEdge(dut.clk)
 
+    async def classify(self):
+        """Pulse the command, then wait for the classifier to finish."""
+        dut = self.dut
+        dut.classify.value = 1
+        await ReadOnly()
+        await RisingEdge(dut.clk)
+        dut.classify.value = 0
+        self.model.classify()
+        await ReadOnly()
+        assert int(dut.classify_busy.value) == 1, "classify_busy low after the command"
+        cycles = 1
+        while int(dut.classify_busy.value):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycles += 1
+            assert cycles < 400, "classify_busy stuck high"
+        await RisingEdge(dut.clk)
+        return cycles
+
     async def idle(self):
         dut = self.dut
         for _ in range(50):
@@ -224,6 +253,11 @@ class Bench:
             f"ev_log_full {self.ev_log_full} expected {model.log_full_events}"
         assert self.ev_write_error == model.write_error_events, \
             f"ev_write_error {self.ev_write_error} expected {model.write_error_events}"
+        assert int(self.dut.bitmap_overflow.value) == int(model.bitmap_overflow), \
+            "bitmap overflow status"
+        assert self.ev_bitmap_overflow == model.bitmap_overflow_events, \
+            f"ev_bitmap_overflow {self.ev_bitmap_overflow} expected " \
+            f"{model.bitmap_overflow_events}"
         storms = [sum(1 for r in model.log if (r >> shift) & mask)
                   for shift, mask in ((144, (1 << 72) - 1), (4, 1), (5, 1), (0, 3))]
         self.dut._log.info(
@@ -584,3 +618,404 @@ async def test_reset_mid_traffic(dut):
     bench.model.clear()
     value = await bench.read_register(0x0F4)
     assert value == 0, f"READ_COUNT {value:#x} after reset"
+
+
+# ============================================================================
+# Row bitmap
+# ============================================================================
+def window_phys(bench, offset, bank, col=0, rank=None):
+    """Address of row offset and bank index {bank group, bank} of the window."""
+    model = bench.model
+    rank = model.bitmap_rank if rank is None else rank
+    return pack_phys(rank, bank >> 2, bank & 3, model.bitmap_row_first + offset, col)
+
+
+@cocotb.test()
+async def test_bitmap_window(dut):
+    """Fails inside and outside the window, then a window at the top of the rows."""
+    bench = Bench(dut, lane=2, row=2, col=3, bitmap_rank=2, bitmap_row_first=0x1F00)
+    await bench.start()
+    rng = random.Random(31)
+    first = bench.model.bitmap_row_first
+    reads = []
+    for i in range(80):
+        pick = rng.randrange(8)
+        bank = rng.randrange(16)
+        if pick == 0:
+            phys = window_phys(bench, 0, bank, rng.randrange(128))
+        elif pick == 1:
+            phys = window_phys(bench, 4095, bank, rng.randrange(128))
+        elif pick == 2:
+            phys = window_phys(bench, -rng.randrange(1, 300), bank)
+        elif pick == 3:
+            phys = window_phys(bench, 4096 + rng.randrange(300), bank)
+        elif pick == 4:
+            phys = window_phys(bench, rng.randrange(4096), bank, rank=rng.choice((0, 1, 3)))
+        else:
+            phys = window_phys(bench, rng.randrange(4096), bank, rng.randrange(128))
+        kind = rng.random()
+        if kind < 0.1:
+            reads.append(error_read(phys, rng.choice((1, 2, 3))))
+        elif kind < 0.2:
+            reads.append(pass_read(phys))
+        else:
+            reads.append(fail_read(phys, lanes_word([rng.randrange(LANES)], [i % 8])))
+    await bench.reads(reads, gap_rng=random.Random(32))
+    await bench.check_all("window inside and outside")
+    model = bench.model
+    assert model.bitmap_ovf > 10 and model.bitmap_overflow_events == 1
+    assert model.suppressed > 0 and sum(model.bank_rows) > 20
+    assert first == 0x1F00
+
+    # A window that reaches past the last row is shorter
+    await bench.pulse("run_start")
+    bench.set_window(1, 0x1F800)
+    await RisingEdge(dut.clk)
+    reads = [fail_read(window_phys(bench, offset, bank), lanes_word([3], [0]))
+             for offset, bank in ((0, 0), (0x7FF, 15), (0x7FF, 3), (0x7FE, 3), (100, 9))]
+    reads.append(fail_read(window_phys(bench, -1, 2), lanes_word([4], [1])))
+    await bench.reads(reads)
+    await bench.check_all("window at the top")
+    assert bench.model.bitmap_ovf == 1 and bench.model.bitmap[0x1FF] != 0
+
+
+@cocotb.test()
+async def test_bitmap_back_to_back(dut):
+    """Consecutive fails on one word, on alternating words and on one bit."""
+    bench = Bench(dut, bitmap_rank=1, bitmap_row_first=0x400)
+    await bench.start()
+    word = lanes_word([9], [2])
+    reads = []
+    # Every bit of one word on consecutive cycles, some twice in a row
+    for offset in range(4):
+        for bank in range(16):
+            reads.append(fail_read(window_phys(bench, offset, bank), word))
+            if bank % 5 == 0:
+                reads.append(fail_read(window_phys(bench, offset, bank, col=3), word))
+    # Two words alternating, then three
+    for i in range(24):
+        reads.append(fail_read(window_phys(bench, 8 + 4 * (i % 2), i % 16), word))
+    for i in range(24):
+        reads.append(fail_read(window_phys(bench, 20 + 4 * (i % 3) + (i % 4), i % 7), word))
+    # Outside fails in between updates of one word
+    for i in range(12):
+        if i % 2:
+            reads.append(fail_read(window_phys(bench, 5000, i), word))
+        else:
+            reads.append(fail_read(window_phys(bench, 40 + (i % 4), i), word))
+    await bench.reads(reads)
+    await bench.check_all("back-to-back bitmap updates")
+    model = bench.model
+    assert model.bitmap[0] == (1 << 64) - 1
+    assert model.bitmap_overflow_events == 1
+
+
+@cocotb.test()
+async def test_bitmap_bank_counts(dut):
+    """Bank row counts around the bank rule, repeated fails counted once."""
+    bench = Bench(dut, bitmap_rank=0, bitmap_row_first=0x800)
+    await bench.start()
+    rng = random.Random(33)
+    reads = []
+    # Bank 5 gets 16 failing rows, bank 6 only 15, each row failing several times
+    for bank, rows in ((5, 16), (6, 15)):
+        offsets = rng.sample(range(4096), rows)
+        for repeat in range(3):
+            for offset in offsets:
+                reads.append(fail_read(window_phys(bench, offset, bank, rng.randrange(128)),
+                                       lanes_word([rng.randrange(LANES)], [repeat])))
+    # The same rows of bank 7 in another rank and outside the window
+    for offset in range(20):
+        reads.append(fail_read(window_phys(bench, offset, 7, rank=3), lanes_word([1], [0])))
+        reads.append(fail_read(window_phys(bench, 4096 + offset, 7), lanes_word([1], [0])))
+    rng.shuffle(reads)
+    await bench.reads(reads, gap_rng=random.Random(34))
+    await bench.classify()
+    await bench.check_all("bank row counts")
+    model = bench.model
+    assert model.bank_rows[5] == 16 and model.bank_rows[6] == 15 and model.bank_rows[7] == 0
+    classes = set(model.classes())
+    assert CLASS_BANK in classes and CLASS_CELL in classes
+
+
+@cocotb.test()
+async def test_bitmap_overflow_status(dut):
+    """BITMAP_OVF counts every outside fail, status and event once a run."""
+    bench = Bench(dut, bitmap_rank=3, bitmap_row_first=100)
+    await bench.start()
+    outside = [fail_read(window_phys(bench, 5000 + i, i % 16), lanes_word([i % 72], [0]))
+               for i in range(6)]
+    await bench.reads([pass_read(window_phys(bench, 9000, 1)),
+                       error_read(window_phys(bench, 9000, 1), 2)])
+    await bench.check_all("no overflow from passing and error reads")
+    assert bench.model.bitmap_ovf == 0
+    await bench.reads(outside)
+    await bench.check_all("first overflow")
+    assert int(dut.bitmap_overflow.value) == 1 and bench.ev_bitmap_overflow == 1
+    await bench.reads(outside[:3])
+    await bench.check_all("more overflow")
+    assert bench.model.bitmap_ovf == 9
+
+    # START clears the count and the status, and a new run raises the event again
+    await bench.pulse("run_start")
+    await bench.check_all("after run start")
+    assert int(dut.bitmap_overflow.value) == 0
+    await bench.reads(outside[:1])
+    await bench.check_all("second run")
+    assert bench.ev_bitmap_overflow == 2
+
+    # Soft reset clears them as well
+    await bench.pulse("bist_rst_n")
+    await bench.check_all("after soft reset")
+
+
+@cocotb.test()
+async def test_bitmap_cleared_by_start(dut):
+    """START clears the bitmap, fails in the cycles right after it are kept."""
+    bench = Bench(dut, bitmap_rank=0, bitmap_row_first=0)
+    await bench.start()
+    rng = random.Random(35)
+    first_run = [fail_read(window_phys(bench, rng.randrange(4096), rng.randrange(16)),
+                           lanes_word([rng.randrange(LANES)], [0])) for _ in range(150)]
+    await bench.reads(first_run)
+    await bench.check_all("first run")
+    old_words = [index for index, word in enumerate(bench.model.bitmap) if word]
+
+    # Fails in the cycle of the start are dropped, the next ones are kept. Some
+    # fall on words of the first run, which must read as if empty.
+    second_run = [fail_read(window_phys(bench, 4 * old_words[i] + (i % 4), (i * 3) % 16),
+                            lanes_word([5], [1])) for i in range(12)]
+    dut.run_start.value = 1
+    bench._apply(first_run[0], None)
+    await RisingEdge(dut.clk)
+    dut.run_start.value = 0
+    bench.model.clear()
+    await bench.drive_cycles([(read, None) for read in second_run])
+    await bench.check_all("second run right after start")
+    for index in old_words:
+        expected = bench.model.bitmap[index]
+        got = await bench.read_register(BITMAP_BASE + 8 * index)
+        got |= await bench.read_register(BITMAP_BASE + 8 * index + 4) << 32
+        assert got == expected, f"word {index}: got {got:#x} expected {expected:#x}"
+
+
+@cocotb.test()
+async def test_bitmap_reads_during_updates(dut):
+    """Bitmap words read over the control port while fails set bits."""
+    bench = Bench(dut, bitmap_rank=2, bitmap_row_first=0x3000)
+    await bench.start()
+    rng = random.Random(36)
+    history = []
+
+    async def traffic():
+        for i in range(1500):
+            read = None
+            pick = rng.random()
+            if pick < 0.7:
+                # Clusters of rows, so consecutive fails often share a word
+                base = 64 * ((i // 40) % 8)
+                phys = window_phys(bench, base + rng.randrange(24), rng.randrange(16),
+                                   rng.randrange(128))
+                read = fail_read(phys, lanes_word([rng.randrange(LANES)], [i % 8]))
+            elif pick < 0.8:
+                read = fail_read(window_phys(bench, 4096 + i, 3), lanes_word([2], [0]))
+            bench._apply(read, None)
+            await RisingEdge(dut.clk)
+            history.append(list(bench.model.bitmap))
+        dut.res_valid.value = 0
+
+    writer = cocotb.start_soon(traffic())
+    samples = []
+    while not writer.done():
+        word = rng.choice((0, 1, 2, 3, 4, 5, 16, 17, 32, 48, 100, 1023))
+        half = rng.randrange(2)
+        issued = len(history)
+        got = await bench.read_register(BITMAP_BASE + 8 * word + 4 * half)
+        samples.append((word, half, issued, got))
+    await writer
+    await bench.check_all("after the stream")
+    # A read shows every bit set by fails driven at least eight cycles before
+    # its request and no bit that the run never sets.
+    final = bench.model.bitmap
+    for word, half, issued, got in samples:
+        low = history[issued - 8][word] if issued >= 8 else 0
+        low = (low >> (32 * half)) & 0xFFFFFFFF
+        high = (final[word] >> (32 * half)) & 0xFFFFFFFF
+        assert got & low == low and got & ~high == 0, \
+            f"word {word} half {half}: got {got:#x}, bits {low:#x} to {high:#x}"
+    dut._log.info("%d bitmap reads during updates, cycles to rd_ack %s", len(samples),
+                  dict(sorted(bench.ack_counts.items())))
+    assert len(samples) > 100 and bench.max_ack <= ACK_BOUND
+
+
+@cocotb.test()
+async def test_bitmap_reads_saturated(dut):
+    """Bitmap reads while every cycle brings a fail on a word that holds data."""
+    bench = Bench(dut, bitmap_rank=0, bitmap_row_first=0)
+    await bench.start()
+    rng = random.Random(40)
+    # One fail on each of 256 words, so every later word holds data
+    await bench.reads([fail_read(window_phys(bench, 4 * word, word % 16), lanes_word([1], [0]))
+                       for word in range(256)])
+    await bench.idle()
+
+    async def traffic():
+        for i in range(600):
+            word = (37 * i) % 256
+            read = fail_read(window_phys(bench, 4 * word + (i % 4), i % 16),
+                             lanes_word([2], [0]))
+            bench._apply(read, None)
+            await RisingEdge(dut.clk)
+        dut.res_valid.value = 0
+
+    writer = cocotb.start_soon(traffic())
+    reads_done = 0
+    while not writer.done():
+        await bench.read_register(BITMAP_BASE + 8 * rng.randrange(256))
+        reads_done += 1
+    await writer
+    await bench.check_all("after saturated updates")
+    dut._log.info("%d bitmap reads under saturated updates, cycles to rd_ack %s", reads_done,
+                  dict(sorted(bench.ack_counts.items())))
+    assert bench.max_ack <= ACK_BOUND
+
+
+# ============================================================================
+# Classifier
+# ============================================================================
+@cocotb.test()
+async def test_classify_classes(dut):
+    """Every class, and records that meet several rules take the first."""
+    bench = Bench(dut, lane=3, row=3, col=3, bitmap_rank=1, bitmap_row_first=0)
+    await bench.start()
+    rng = random.Random(37)
+    reads = []
+    # Row 500 of rank 0 storms, its first read on column 99
+    for i in range(5):
+        col = 99 if i == 0 else 40 + i
+        reads.append(fail_read(pack_phys(0, 2, 2, 500, col), lanes_word([30 + i], [1])))
+    # Lane 7 storms on column 99, which storms as well
+    for i in range(5):
+        reads.append(fail_read(pack_phys(0, 0, 0, 200 + i, 99), lanes_word([7], [i])))
+    for i in range(3):
+        reads.append(fail_read(pack_phys(0, 1, 1, 300 + i, 99), lanes_word([20 + i], [0])))
+    # Bank 6 of rank 1 gets 16 failing rows, one of them a storm row
+    for i in range(16):
+        reads.append(fail_read(pack_phys(1, 1, 2, 1000 + 8 * i, 100 + i),
+                               lanes_word([40 + (i % 8)], [2])))
+    for i in range(3):
+        reads.append(fail_read(pack_phys(1, 1, 2, 1000, 70 + i), lanes_word([50 + i], [3])))
+    # The same bank in rank 2 is not the bitmap's rank
+    for i in range(16):
+        reads.append(fail_read(pack_phys(2, 1, 2, 1000 + 8 * i, 20 + i),
+                               lanes_word([10 + (i % 8)], [i % 8])))
+    # Cells, and error responses
+    for i in range(6):
+        reads.append(fail_read(pack_phys(3, 3, 3, 7000 + 11 * i, 5 * i),
+                               lanes_word([60 + i], [4])))
+        reads.append(error_read(pack_phys(0, 0, 0, 9, i), rng.choice((1, 2, 3))))
+    await bench.reads(reads)
+    await bench.idle()
+    before = list(bench.model.log)
+    await bench.check_all("before classification")
+    cycles = await bench.classify()
+    await bench.check_all("classified")
+    classes = bench.model.classes()
+    for wanted in (CLASS_NONE, CLASS_CELL, CLASS_ROW, CLASS_COLUMN, CLASS_DQ, CLASS_BANK):
+        assert wanted in classes, f"no record of class {wanted}: {classes}"
+    dut._log.info("%d records classified in %d cycles: %s", len(before), cycles, classes)
+    assert cycles <= len(before) + 6
+
+    # Records that meet more than one rule
+    def class_of(phys):
+        return [c for word, c in zip(bench.model.log, classes)
+                if (word >> 32) & 0x3FFFFFFF == phys]
+    assert class_of(pack_phys(0, 2, 2, 500, 99)) == [CLASS_COLUMN]
+    assert class_of(pack_phys(0, 0, 0, 200, 99)) == [CLASS_DQ]
+    assert class_of(pack_phys(1, 1, 2, 1000, 100)) == [CLASS_ROW]
+    assert class_of(pack_phys(1, 1, 2, 1008, 101)) == [CLASS_BANK]
+    assert class_of(pack_phys(2, 1, 2, 1008, 21)) == [CLASS_CELL]
+
+    # A second pass gives the same classes
+    await bench.classify()
+    await bench.check_all("classified twice")
+
+
+@cocotb.test()
+async def test_classify_thresholds_off(dut):
+    """With every threshold zero only the bank rule and cells remain."""
+    bench = Bench(dut, lane=0, row=0, col=0, bitmap_rank=0, bitmap_row_first=0)
+    await bench.start()
+    reads = [fail_read(pack_phys(0, 3, 1, 4 * i, 7), lanes_word([1], [0])) for i in range(20)]
+    reads += [fail_read(pack_phys(0, 0, 0, 2, 7), lanes_word([1, 2], [i])) for i in range(8)]
+    await bench.reads(reads)
+    await bench.classify()
+    await bench.check_all("thresholds off")
+    assert set(bench.model.classes()) == {CLASS_BANK, CLASS_CELL}
+
+
+@cocotb.test()
+async def test_classify_empty_and_restart(dut):
+    """CLASSIFY on an empty log, and a run start in the middle of a pass."""
+    bench = Bench(dut, lane=2, row=2, col=2)
+    await bench.start()
+    cycles = await bench.classify()
+    assert cycles <= 6
+    rng = random.Random(38)
+    reads = [fail_read(spread_phys(rng, i), rng.getrandbits(576) | 1) for i in range(200)]
+    await bench.reads(reads)
+    await bench.idle()
+    dut.classify.value = 1
+    await RisingEdge(dut.clk)
+    dut.classify.value = 0
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    await bench.pulse("run_start")
+    await ReadOnly()
+    assert int(dut.classify_busy.value) == 0, "run start did not stop the classifier"
+    await RisingEdge(dut.clk)
+    await bench.reads(reads[:30])
+    await bench.check_all("after a stopped pass")
+
+
+@cocotb.test()
+async def test_classify_log_reads(dut):
+    """Log words read while the classifier rewrites a full log."""
+    bench = Bench(dut, lane=4, row=3, col=5, bitmap_rank=0, bitmap_row_first=0)
+    await bench.start()
+    rng = random.Random(39)
+    reads = []
+    for i in range(300):
+        phys = pack_phys(0, rng.randrange(4), rng.randrange(4), rng.randrange(64),
+                         rng.randrange(128))
+        if i % 19 == 4:
+            reads.append(error_read(phys, 2))
+        else:
+            reads.append(fail_read(phys, rng.getrandbits(576) | 1, element=i % 64,
+                                   iteration=i))
+    await bench.reads(reads)
+    await bench.idle()
+    before = list(bench.model.log)
+    after_model = bench.model
+    dut.classify.value = 1
+    await RisingEdge(dut.clk)
+    dut.classify.value = 0
+    after_model.classify()
+    after = list(after_model.log)
+    checked = 0
+    await ReadOnly()
+    while int(dut.classify_busy.value):
+        await RisingEdge(dut.clk)
+        index = rng.randrange(len(before))
+        word = rng.randrange(8)
+        got = await bench.read_register(LOG_BASE + 32 * index + 4 * word)
+        allowed = {(before[index] >> (32 * word)) & 0xFFFFFFFF,
+                   (after[index] >> (32 * word)) & 0xFFFFFFFF}
+        assert got in allowed, f"record {index} word {word}: got {got:#x}, allowed {allowed}"
+        checked += 1
+        await ReadOnly()
+    await RisingEdge(dut.clk)
+    await bench.check_all("after classification with reads")
+    dut._log.info("%d log words read while classifying, cycles to rd_ack %s", checked,
+                  dict(sorted(bench.ack_counts.items())))
+    assert checked >= 20 and bench.max_ack <= ACK_BOUND

@@ -500,6 +500,23 @@ async def test_pslverr(dut):
     assert sum(bench.since(mark, "classify")) == 0
     dut.share_soft_reset_busy.value = 0
 
+    # CLASSIFY while busy or while the classifier runs, then once when free
+    dut.seq_busy.value = 1
+    dut.seq_state.value = 2
+    mark = bench.mark()
+    await bench.write(CTRL, CLASSIFY, error=True)
+    dut.seq_busy.value = 0
+    dut.seq_state.value = 4
+    dut.fmap_classify_busy.value = 1
+    await bench.write(CTRL, CLASSIFY, error=True)
+    await bench.write(CTRL, CLASSIFY | ABORT, error=True)
+    await bench.wait(2)
+    assert sum(bench.since(mark, "classify")) == 0, "CLASSIFY passed while busy"
+    dut.fmap_classify_busy.value = 0
+    await bench.write(CTRL, CLASSIFY)
+    await bench.wait(2)
+    assert bench.since(mark, "classify").count(1) == 1, "CLASSIFY refused while free"
+
     # START in online and diagnostic mode
     for mode in (MODE_ONLINE, MODE_DIAG):
         await bench.write(MODE, mode)

@@ -18,7 +18,11 @@ module ow_fmap_chk_log
     input logic [ LOG_IDX_W-1:0] write_index,
     input logic                  read_request,
     input logic [BANK_SEL_W-1:0] read_bank,
-    input logic                  read_grant
+    input logic                  read_grant,
+    input logic                  class_read,
+    input logic [BANK_SEL_W-1:0] class_read_bank,
+    input logic                  class_write,
+    input logic [BANK_SEL_W-1:0] class_write_bank
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -115,20 +119,42 @@ module ow_fmap_chk_log
       read_request && !read_grant |=> read_grant)
   else $error("log read waited more than one cycle for its bank");
 
+  // ==========================================================================
+  // Classifier access
+  // ==========================================================================
+  a_class_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) !(class_write && write_valid))
+  else $error("classified record written in a cycle of a new record");
+
+  a_class_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      class_read |-> !read_grant && !(write_valid && (write_bank == class_read_bank))
+      && !(class_write && (class_write_bank == class_read_bank)))
+  else $error("classifier read of a bank that is busy");
+
+  a_register_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      read_grant |-> !(class_write && (class_write_bank == read_bank)))
+  else $error("register read of a bank that the classifier writes");
+
 endmodule
 
 bind ow_fmap_log ow_fmap_chk_log #(
     .LOG_BANKS(LOG_BANKS)
 ) u_fmap_chk_log (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .clear       (clear),
-    .log_count   (log_count),
-    .log_full    (log_full),
-    .ev_log_full (ev_log_full),
-    .write_valid (write_valid),
-    .write_index (write_index),
-    .read_request(read_request),
-    .read_bank   (read_bank),
-    .read_grant  (read_grant)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (clear),
+    .log_count       (log_count),
+    .log_full        (log_full),
+    .ev_log_full     (ev_log_full),
+    .write_valid     (write_valid),
+    .write_index     (write_index),
+    .read_request    (read_request),
+    .read_bank       (read_bank),
+    .read_grant      (read_grant),
+    .class_read      (class_read),
+    .class_read_bank (class_read_bank),
+    .class_write     (class_write),
+    .class_write_bank(class_write_bank)
 );

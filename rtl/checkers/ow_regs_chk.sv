@@ -44,6 +44,7 @@ module ow_regs_chk
     input run_state_e                   seq_state,
     input logic                         seq_busy,
     input logic                         soft_reset_busy,
+    input logic                         classify_busy,
     input logic                         fmap_rd_req,
     input logic                         fmap_rd_ack,
     input logic       [ APB_ADDR_W-1:0] fmap_rd_addr
@@ -78,10 +79,12 @@ module ow_regs_chk
   logic fmap_access;
   logic map_access;
   logic start_access;
+  logic classify_access;
 
   assign fmap_access = in_fmap_set(paddr);
   assign map_access   = paddr[1:0] == 2'b00 && paddr >= REG_MAP_BASE && paddr <= REG_MAP_BASE + 16'h1C;
   assign start_access = paddr == REG_CTRL && pwdata[CTRL_START];
+  assign classify_access = paddr == REG_CTRL && pwdata[CTRL_CLASSIFY];
 
   // ==========================================================================
   // Map check, written from the address map rules
@@ -218,6 +221,11 @@ module ow_regs_chk
       pslverr)
   else $error("START accepted while busy, fatal or not offline");
 
+  a_classify_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      pready && pwrite && classify_access && (seq_busy || classify_busy) |-> pslverr)
+  else $error("CLASSIFY accepted while busy or classifying");
+
   a_map_refused :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
       pready && pwrite && map_access && window_valid |-> pslverr)
@@ -345,6 +353,7 @@ bind ow_regs ow_regs_chk u_regs_chk (
     .seq_state         (seq_ctl.state),
     .seq_busy          (seq_ctl.busy),
     .soft_reset_busy   (share_ctl.soft_reset_busy),
+    .classify_busy     (fmap_ctl.classify_busy),
     .fmap_rd_req       (fmap_req_q),
     .fmap_rd_ack       (fmap_ctl.rd_ack),
     .fmap_rd_addr      (fmap_addr_q)

@@ -17,6 +17,13 @@ module ow_fmap
 
   localparam int unsigned STAT_W = 32;
 
+  // Row bitmap, 4,096 rows of 16 banks in 64-bit words
+  localparam int unsigned BANKS = 1 << (BG_W + BA_W);
+  localparam int unsigned BITMAP_ROWS = 4096;
+  localparam int unsigned BITMAP_WORD_W = 64;
+  localparam int unsigned BITMAP_WORD_IDX_W = $clog2(BITMAP_ROWS * BANKS / BITMAP_WORD_W);
+  localparam int unsigned BANK_COUNT_W = $clog2(BITMAP_ROWS + 1);
+
   // Either reset empties the log and clears the counters, and a run start
   // does the same.
   logic state_rst_n;
@@ -102,6 +109,12 @@ module ow_fmap
   logic                              row_valid;
   logic [             ROW_KEY_W-1:0] row_key;
   logic [             COUNTER_W-1:0] row_fails;
+  logic [              DQ_LANES-1:0] masked_lanes;
+  logic [                 COL_W-1:0] class_column;
+  logic [             COUNTER_W-1:0] class_column_count;
+  logic [             ROW_KEY_W-1:0] class_row_key;
+  logic                              class_row_hit;
+  logic [             COUNTER_W-1:0] class_row_fails;
 
   ow_fmap_lanes u_lanes (
       .clk       (clk),
@@ -113,6 +126,7 @@ module ow_fmap
       .threshold (cfg.lane_threshold),
       .new_storm (new_storm_lanes),
       .fresh_lane(fresh_lane),
+      .masked    (masked_lanes),
       .read_index(dq_index),
       .read_count(dq_count)
   );
@@ -127,7 +141,9 @@ module ow_fmap
       .storm_before(col_before),
       .storm_new   (col_new),
       .read_index  (col_index),
-      .read_count  (col_count)
+      .read_count  (col_count),
+      .class_index (class_column),
+      .class_count (class_column_count)
   );
 
   ow_fmap_rowtab u_rowtab (
@@ -142,7 +158,10 @@ module ow_fmap
       .read_index  (row_index),
       .read_valid  (row_valid),
       .read_key    (row_key),
-      .read_fails  (row_fails)
+      .read_fails  (row_fails),
+      .class_key   (class_row_key),
+      .class_hit   (class_row_hit),
+      .class_fails (class_row_fails)
   );
 
   // ==========================================================================
@@ -205,28 +224,40 @@ module ow_fmap
   logic [LOG_IDX_W-1:0] log_index;
   logic                 log_grant;
   logic [ RECORD_W-1:0] log_read_record;
+  logic                 class_read;
+  logic [LOG_IDX_W-1:0] class_read_index;
+  logic [ RECORD_W-1:0] class_read_record;
+  logic                 class_write;
+  logic [LOG_IDX_W-1:0] class_write_index;
+  logic [ RECORD_W-1:0] class_write_record;
 
   ow_fmap_log u_log (
-      .clk          (clk),
-      .rst_n        (state_rst_n),
-      .clear        (clear),
-      .in_valid     (log_valid),
-      .in_error     (log_error),
-      .in_fail      (log_fail),
-      .in_fresh_lane(log_fresh_lane),
-      .in_row_before(log_row_before),
-      .in_col_before(log_col_before),
-      .in_record    (log_record),
-      .log_count    (log_count),
-      .dropped      (log_dropped),
-      .suppressed   (suppressed),
-      .log_full     (ctl.log_full),
-      .ev_log_full  (ctl.ev_log_full),
-      .busy         (log_busy),
-      .read_request (log_request),
-      .read_index   (log_index),
-      .read_grant   (log_grant),
-      .read_record  (log_read_record)
+      .clk               (clk),
+      .rst_n             (state_rst_n),
+      .clear             (clear),
+      .in_valid          (log_valid),
+      .in_error          (log_error),
+      .in_fail           (log_fail),
+      .in_fresh_lane     (log_fresh_lane),
+      .in_row_before     (log_row_before),
+      .in_col_before     (log_col_before),
+      .in_record         (log_record),
+      .log_count         (log_count),
+      .dropped           (log_dropped),
+      .suppressed        (suppressed),
+      .log_full          (ctl.log_full),
+      .ev_log_full       (ctl.ev_log_full),
+      .busy              (log_busy),
+      .read_request      (log_request),
+      .read_index        (log_index),
+      .read_grant        (log_grant),
+      .read_record       (log_read_record),
+      .class_read        (class_read),
+      .class_read_index  (class_read_index),
+      .class_read_record (class_read_record),
+      .class_write       (class_write),
+      .class_write_index (class_write_index),
+      .class_write_record(class_write_record)
   );
 
   // ==========================================================================
@@ -255,11 +286,80 @@ module ow_fmap
   );
 
   // ==========================================================================
+  // Row bitmap
+  // ==========================================================================
+  logic [           STAT_W-1:0] bitmap_overflow;
+  logic [     BANK_COUNT_W-1:0] bank_count      [BANKS];
+  logic                         bitmap_request;
+  logic [BITMAP_WORD_IDX_W-1:0] bitmap_word;
+  logic                         bitmap_grant;
+  logic [    BITMAP_WORD_W-1:0] bitmap_data;
+  logic                         bitmap_busy;
+
+  ow_fmap_bitmap u_bitmap (
+      .clk             (clk),
+      .rst_n           (state_rst_n),
+      .clear           (clear),
+      .update          (data_fail),
+      .rank            (in_read.phys.rank),
+      .bank_group      (in_read.phys.bg),
+      .bank            (in_read.phys.ba),
+      .row             (in_read.phys.row),
+      .window_rank     (cfg.bitmap_rank),
+      .window_row_first(cfg.bitmap_row_first),
+      .overflow_count  (bitmap_overflow),
+      .overflow        (ctl.bitmap_overflow),
+      .ev_overflow     (ctl.ev_bitmap_overflow),
+      .bank_count      (bank_count),
+      .read_request    (bitmap_request),
+      .read_word       (bitmap_word),
+      .read_grant      (bitmap_grant),
+      .read_data       (bitmap_data),
+      .busy            (bitmap_busy)
+  );
+
+  // ==========================================================================
+  // Classifier
+  // ==========================================================================
+  ow_fmap_classify #(
+      .BANKS       (BANKS),
+      .BANK_COUNT_W(BANK_COUNT_W)
+  ) u_classify (
+      .clk           (clk),
+      .rst_n         (state_rst_n),
+      .clear         (clear),
+      .start         (ctl.classify),
+      .log_count     (log_count),
+      .lane_threshold(cfg.lane_threshold),
+      .row_threshold (cfg.row_threshold),
+      .col_threshold (cfg.col_threshold),
+      .bitmap_rank   (cfg.bitmap_rank),
+      .masked_lanes  (masked_lanes),
+      .bank_count    (bank_count),
+      .column        (class_column),
+      .column_count  (class_column_count),
+      .row_key       (class_row_key),
+      .row_hit       (class_row_hit),
+      .row_fails     (class_row_fails),
+      .read_hold     (log_request),
+      .read_valid    (class_read),
+      .read_index    (class_read_index),
+      .read_record   (class_read_record),
+      .write_valid   (class_write),
+      .write_index   (class_write_index),
+      .write_record  (class_write_record),
+      .busy          (ctl.classify_busy)
+  );
+
+  // ==========================================================================
   // Register reads
   // ==========================================================================
   // Register reads keep the block reset only, so a soft reset never drops a
   // read in progress.
-  ow_fmap_regs u_regs (
+  ow_fmap_regs #(
+      .BITMAP_WORD_W    (BITMAP_WORD_W),
+      .BITMAP_WORD_IDX_W(BITMAP_WORD_IDX_W)
+  ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
       .rd_req         (ctl.rd_req),
@@ -277,6 +377,7 @@ module ow_fmap
       .werr_addr      (werr_addr),
       .read_count     (read_count),
       .fail_count     (fail_count),
+      .bitmap_overflow(bitmap_overflow),
       .dq_index       (dq_index),
       .dq_count       (dq_count),
       .col_index      (col_index),
@@ -288,26 +389,18 @@ module ow_fmap
       .log_request    (log_request),
       .log_index      (log_index),
       .log_grant      (log_grant),
-      .log_record     (log_read_record)
+      .log_record     (log_read_record),
+      .bitmap_request (bitmap_request),
+      .bitmap_word    (bitmap_word),
+      .bitmap_grant   (bitmap_grant),
+      .bitmap_data    (bitmap_data)
   );
-
-  // ==========================================================================
-  // Bitmap and classifier
-  // ==========================================================================
-  // Neither is built. Their status and events stay low, and their settings and
-  // command are gathered into one unused signal to keep lint quiet.
-  logic unused_bitmap;
-
-  assign unused_bitmap          = ^{ctl.classify, cfg.bitmap_rank, cfg.bitmap_row_first};
-  assign ctl.bitmap_overflow    = 1'b0;
-  assign ctl.classify_busy      = 1'b0;
-  assign ctl.ev_bitmap_overflow = 1'b0;
 
   // ==========================================================================
   // Busy
   // ==========================================================================
   // A result in flight between the units is covered by cmp_busy, so the busy
   // flag stays a register output.
-  assign run.fmap_busy          = in_valid || log_valid || log_busy;
+  assign run.fmap_busy = in_valid || log_valid || log_busy || bitmap_busy;
 
 endmodule

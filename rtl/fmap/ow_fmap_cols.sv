@@ -14,7 +14,9 @@ module ow_fmap_cols
     output logic                   storm_before,
     output logic                   storm_new,
     input  logic [      COL_W-1:0] read_index,
-    output logic [  COUNTER_W-1:0] read_count
+    output logic [  COUNTER_W-1:0] read_count,
+    input  logic [      COL_W-1:0] class_index,
+    output logic [  COUNTER_W-1:0] class_count
 );
 
   logic [COUNTER_W-1:0] col_count    [COLUMNS];
@@ -45,8 +47,9 @@ module ow_fmap_cols
   end
 
   // ==========================================================================
-  // Register read
+  // Register and classifier reads
   // ==========================================================================
-  assign read_count = col_count[read_index];
+  assign read_count  = col_count[read_index];
+  assign class_count = col_count[class_index];
 
 endmodule

@@ -14,13 +14,13 @@ module ow_fmap_lanes
     input  logic [THRESHOLD_W-1:0] threshold,
     output logic [   DQ_LANES-1:0] new_storm,
     output logic                   fresh_lane,
+    output logic [   DQ_LANES-1:0] masked,
     input  logic [   DQ_IDX_W-1:0] read_index,
     output logic [  COUNTER_W-1:0] read_count
 );
 
   logic [  COUNTER_W-1:0] dq_count   [DQ_LANES];
   logic [THRESHOLD_W-1:0] storm_count[DQ_LANES];
-  logic [   DQ_LANES-1:0] masked;
   logic [   DQ_LANES-1:0] storm_hit;
 
   // ==========================================================================

@@ -30,7 +30,15 @@ module ow_fmap_log
     input  logic                 read_request,
     input  logic [LOG_IDX_W-1:0] read_index,
     output logic                 read_grant,
-    output logic [ RECORD_W-1:0] read_record
+    output logic [ RECORD_W-1:0] read_record,
+
+    // Classifier port
+    input  logic                 class_read,
+    input  logic [LOG_IDX_W-1:0] class_read_index,
+    output logic [ RECORD_W-1:0] class_read_record,
+    input  logic                 class_write,
+    input  logic [LOG_IDX_W-1:0] class_write_index,
+    input  logic [ RECORD_W-1:0] class_write_record
 );
 
   localparam int unsigned LOG_BANKS = 4;
@@ -102,48 +110,81 @@ module ow_fmap_log
   // ==========================================================================
   // Log banks
   // ==========================================================================
-  // A read waits only for a write to its own bank. Records are written at
-  // consecutive indices, so a bank is written at most once in four cycles and
-  // a read that waits is granted in the next cycle.
+  // A register read waits only for a write to its own bank. Records and
+  // classified records are written at consecutive indices, so a bank is
+  // written at most once in four cycles and a read that waits is granted in
+  // the next cycle. The classifier reads only while no register read waits.
   logic [BANK_SEL_W-1:0] write_bank;
+  logic [BANK_SEL_W-1:0] class_write_bank;
+  logic [BANK_SEL_W-1:0] class_read_bank;
   logic [BANK_SEL_W-1:0] read_bank;
   logic [BANK_SEL_W-1:0] read_bank_q;
-  logic [  RECORD_W-1:0] bank_record [LOG_BANKS];
+  logic [BANK_SEL_W-1:0] class_bank_q;
+  logic [  RECORD_W-1:0] bank_record      [LOG_BANKS];
+  logic                  read_blocked;
 
   assign write_bank = write_index[BANK_SEL_W-1:0];
-  assign read_bank  = read_index[BANK_SEL_W-1:0];
-  assign read_grant = read_request && !(write_valid && (write_bank == read_bank));
+  assign class_write_bank = class_write_index[BANK_SEL_W-1:0];
+  assign class_read_bank = class_read_index[BANK_SEL_W-1:0];
+  assign read_bank = read_index[BANK_SEL_W-1:0];
+  assign read_blocked     = (write_valid && (write_bank == read_bank))
+      || (class_write && (class_write_bank == read_bank));
+  assign read_grant = read_request && !read_blocked;
 
   for (genvar bank = 0; bank < LOG_BANKS; bank++) begin : g_bank
-    logic                   bank_write;
-    logic                   bank_read;
+    logic                   record_write;
+    logic                   classified_write;
+    logic                   register_read;
+    logic                   classifier_read;
     logic [BANK_ADDR_W-1:0] bank_addr;
+    logic [   RECORD_W-1:0] bank_wdata;
 
-    assign bank_write = write_valid && (write_bank == BANK_SEL_W'(bank));
-    assign bank_read = read_grant && (read_bank == BANK_SEL_W'(bank));
-    assign bank_addr  = bank_write ? write_index[LOG_IDX_W-1:BANK_SEL_W]
-                                   : read_index[LOG_IDX_W-1:BANK_SEL_W];
+    assign record_write     = write_valid && (write_bank == BANK_SEL_W'(bank));
+    assign classified_write = class_write && (class_write_bank == BANK_SEL_W'(bank));
+    assign register_read    = read_grant && (read_bank == BANK_SEL_W'(bank));
+    assign classifier_read  = class_read && (class_read_bank == BANK_SEL_W'(bank));
+
+    always_comb begin
+      if (record_write) begin
+        bank_addr = write_index[LOG_IDX_W-1:BANK_SEL_W];
+      end else if (classified_write) begin
+        bank_addr = class_write_index[LOG_IDX_W-1:BANK_SEL_W];
+      end else if (register_read) begin
+        bank_addr = read_index[LOG_IDX_W-1:BANK_SEL_W];
+      end else begin
+        bank_addr = class_read_index[LOG_IDX_W-1:BANK_SEL_W];
+      end
+    end
+
+    assign bank_wdata = record_write ? write_record : class_write_record;
 
     ow_ram_sp #(
         .WIDTH(RECORD_W),
         .DEPTH(BANK_DEPTH)
     ) u_ram (
         .clk  (clk),
-        .en   (bank_write || bank_read),
-        .we   (bank_write),
+        .en   (record_write || classified_write || register_read || classifier_read),
+        .we   (record_write || classified_write),
         .addr (bank_addr),
-        .wdata(write_record),
+        .wdata(bank_wdata),
         .rdata(bank_record[bank])
     );
   end
 
-  // Output select follows the bank output registers
+  // Output selects follow the bank output registers
   always_ff @(posedge clk) begin
     if (read_grant) begin
       read_bank_q <= read_bank;
     end
   end
 
-  assign read_record = bank_record[read_bank_q];
+  always_ff @(posedge clk) begin
+    if (class_read) begin
+      class_bank_q <= class_read_bank;
+    end
+  end
+
+  assign read_record       = bank_record[read_bank_q];
+  assign class_read_record = bank_record[class_bank_q];
 
 endmodule

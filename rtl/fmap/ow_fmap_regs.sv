@@ -4,7 +4,10 @@
 
 module ow_fmap_regs
   import ow_pkg::*;
-(
+#(
+    parameter int unsigned BITMAP_WORD_W     = 64,
+    parameter int unsigned BITMAP_WORD_IDX_W = 10
+) (
     input logic clk,
     input logic rst_n,
 
@@ -29,6 +32,7 @@ module ow_fmap_regs
     input logic [AXI_ADDR_W-1:0] werr_addr,
     input logic [          31:0] read_count,
     input logic [          31:0] fail_count,
+    input logic [          31:0] bitmap_overflow,
 
     // Lane, column and row read ports
     output logic [              DQ_IDX_W-1:0] dq_index,
@@ -44,7 +48,13 @@ module ow_fmap_regs
     output logic                 log_request,
     output logic [LOG_IDX_W-1:0] log_index,
     input  logic                 log_grant,
-    input  logic [ RECORD_W-1:0] log_record
+    input  logic [ RECORD_W-1:0] log_record,
+
+    // Bitmap read port
+    output logic                         bitmap_request,
+    output logic [BITMAP_WORD_IDX_W-1:0] bitmap_word,
+    input  logic                         bitmap_grant,
+    input  logic [    BITMAP_WORD_W-1:0] bitmap_data
 );
 
   localparam int unsigned WORD_SEL_W = $clog2(RECORD_W / APB_DATA_W);
@@ -54,6 +64,8 @@ module ow_fmap_regs
     READ_LOOKUP,
     READ_LOG_WAIT,
     READ_LOG_DATA,
+    READ_BITMAP_WAIT,
+    READ_BITMAP_DATA,
     READ_ACK,
     READ_SETTLE
   } read_state_e;
@@ -67,10 +79,14 @@ module ow_fmap_regs
   logic        [APB_ADDR_W-1:0] col_offset;
   logic        [APB_ADDR_W-1:0] row_offset;
   logic        [APB_ADDR_W-1:0] log_offset;
+  logic        [APB_ADDR_W-1:0] bitmap_offset;
   logic                         in_dq;
   logic                         in_col;
   logic                         in_row;
   logic                         in_log;
+  logic                         in_bitmap;
+  logic                         bitmap_half;
+  logic        [APB_DATA_W-1:0] bitmap_half_data;
   logic        [WORD_SEL_W-1:0] log_word;
 
   // ==========================================================================
@@ -91,11 +107,21 @@ module ow_fmap_regs
             word_addr <= {rd_addr[APB_ADDR_W-1:2], 2'b00};
           end
         end
-        READ_LOOKUP:   state <= in_log ? READ_LOG_WAIT : READ_ACK;
-        READ_LOG_WAIT: state <= log_grant ? READ_LOG_DATA : READ_LOG_WAIT;
-        READ_LOG_DATA: state <= READ_ACK;
-        READ_ACK:      state <= READ_SETTLE;
-        default:       state <= READ_IDLE;
+        READ_LOOKUP: begin
+          if (in_log) begin
+            state <= READ_LOG_WAIT;
+          end else if (in_bitmap) begin
+            state <= bitmap_grant ? READ_BITMAP_DATA : READ_BITMAP_WAIT;
+          end else begin
+            state <= READ_ACK;
+          end
+        end
+        READ_LOG_WAIT:    state <= log_grant ? READ_LOG_DATA : READ_LOG_WAIT;
+        READ_LOG_DATA:    state <= READ_ACK;
+        READ_BITMAP_WAIT: state <= bitmap_grant ? READ_BITMAP_DATA : READ_BITMAP_WAIT;
+        READ_BITMAP_DATA: state <= READ_ACK;
+        READ_ACK:         state <= READ_SETTLE;
+        default:          state <= READ_IDLE;
       endcase
     end
   end
@@ -105,6 +131,8 @@ module ow_fmap_regs
       read_data <= lookup_data;
     end else if (state == READ_LOG_DATA) begin
       read_data <= log_record[APB_DATA_W*log_word+:APB_DATA_W];
+    end else if (state == READ_BITMAP_DATA) begin
+      read_data <= bitmap_half_data;
     end
   end
 
@@ -118,12 +146,15 @@ module ow_fmap_regs
   assign col_offset = word_addr - REG_COL_COUNT_BASE;
   assign row_offset = word_addr - REG_ROW_TABLE_BASE;
   assign log_offset = word_addr - REG_LOG_BASE;
+  assign bitmap_offset = word_addr - REG_BITMAP_WINDOW;
 
   assign in_dq = (word_addr >= REG_DQ_COUNT_BASE) && (dq_offset < APB_ADDR_W'(4 * DQ_LANES));
   assign in_col = (word_addr >= REG_COL_COUNT_BASE) && (col_offset < APB_ADDR_W'(4 * COLUMNS));
   assign in_row = (word_addr >= REG_ROW_TABLE_BASE)
       && (row_offset < APB_ADDR_W'(8 * ROW_TABLE_SIZE));
   assign in_log = (word_addr >= REG_LOG_BASE) && (log_offset < APB_ADDR_W'(32 * LOG_DEPTH));
+  assign in_bitmap = (word_addr >= REG_BITMAP_WINDOW)
+      && (bitmap_offset < APB_ADDR_W'(8 << BITMAP_WORD_IDX_W));
 
   assign dq_index = DQ_IDX_W'(dq_offset >> 2);
   assign col_index = COL_W'(col_offset >> 2);
@@ -133,10 +164,16 @@ module ow_fmap_regs
 
   assign log_request = (state == READ_LOG_WAIT);
 
+  // The bitmap request starts in the lookup cycle to leave the RAM port as
+  // many cycles as possible within the bound.
+  assign bitmap_request = ((state == READ_LOOKUP) && in_bitmap) || (state == READ_BITMAP_WAIT);
+  assign bitmap_word = bitmap_offset[3+:BITMAP_WORD_IDX_W];
+  assign bitmap_half = bitmap_offset[2];
+  assign bitmap_half_data = bitmap_data[APB_DATA_W*bitmap_half+:APB_DATA_W];
+
   // ==========================================================================
   // Register data
   // ==========================================================================
-  // The bitmap and its overflow count are not built and read as zero.
   always_comb begin
     lookup_data = '0;
     if (in_dq) begin
@@ -165,6 +202,7 @@ module ow_fmap_regs
         end
         REG_READ_COUNT:   lookup_data = read_count;
         REG_FAIL_COUNT:   lookup_data = fail_count;
+        REG_BITMAP_OVF:   lookup_data = bitmap_overflow;
         default:          lookup_data = '0;
       endcase
     end

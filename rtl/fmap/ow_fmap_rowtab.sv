@@ -16,7 +16,10 @@ module ow_fmap_rowtab
     input  logic [$clog2(ROW_TABLE_SIZE)-1:0] read_index,
     output logic                              read_valid,
     output logic [             ROW_KEY_W-1:0] read_key,
-    output logic [             COUNTER_W-1:0] read_fails
+    output logic [             COUNTER_W-1:0] read_fails,
+    input  logic [             ROW_KEY_W-1:0] class_key,
+    output logic                              class_hit,
+    output logic [             COUNTER_W-1:0] class_fails
 );
 
   localparam int unsigned ENTRIES = ROW_TABLE_SIZE;
@@ -97,5 +100,23 @@ module ow_fmap_rowtab
   assign read_valid = entry_valid[read_index];
   assign read_key   = entry_key[read_index];
   assign read_fails = entry_fails[read_index];
+
+  // ==========================================================================
+  // Classifier lookup
+  // ==========================================================================
+  logic [ENTRIES-1:0] class_match;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_class_match
+    assign class_match[entry] = entry_valid[entry] && (entry_key[entry] == class_key);
+  end
+
+  always_comb begin
+    class_fails = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      class_fails |= class_match[entry] ? entry_fails[entry] : '0;
+    end
+  end
+
+  assign class_hit = |class_match;
 
 endmodule

@@ -280,6 +280,7 @@ module ow_regs
   logic                  write_refused_q;
   logic                  locked_q;
   logic                  start_write_q;
+  logic                  classify_write_q;
   logic                  map_write_q;
   logic [          31:0] read_data_q;
 
@@ -300,14 +301,15 @@ module ow_regs
 
   always_ff @(posedge clk) begin
     if (capture) begin
-      write_q         <= pwrite;
-      fmap_read_q     <= fmap_read;
-      read_error_q    <= read_error;
-      write_refused_q <= !local_hit || !writable || value_error;
-      locked_q        <= locked;
-      start_write_q   <= local_hit && paddr == REG_CTRL && pwdata[CTRL_START];
-      map_write_q     <= local_hit && map_hit;
-      read_data_q     <= read_error ? '0 : read_data;
+      write_q          <= pwrite;
+      fmap_read_q      <= fmap_read;
+      read_error_q     <= read_error;
+      write_refused_q  <= !local_hit || !writable || value_error;
+      locked_q         <= locked;
+      start_write_q    <= local_hit && paddr == REG_CTRL && pwdata[CTRL_START];
+      classify_write_q <= local_hit && paddr == REG_CTRL && pwdata[CTRL_CLASSIFY];
+      map_write_q      <= local_hit && map_hit;
+      read_data_q      <= read_error ? '0 : read_data;
     end
   end
 
@@ -333,15 +335,18 @@ module ow_regs
 
   // Refusals that depend on run status
   logic start_blocked;
+  logic classify_blocked;
   logic window_active;
   logic write_error;
   logic write_fire;
 
   assign start_blocked = run_busy || reset_busy || seq_ctl.state == RUN_FATAL ||
                          mode_q != MODE_OFFLINE;
+  assign classify_blocked = run_busy || fmap_ctl.classify_busy || classify_q;
   assign window_active = |active_valid;
   assign write_error   = write_refused_q || (locked_q && run_busy) ||
-                         (start_write_q && start_blocked) || (map_write_q && window_active);
+                         (start_write_q && start_blocked) || (map_write_q && window_active) ||
+                         (classify_write_q && classify_blocked);
 
   always_comb begin
     if (!rst_n || !access || !decoded_q) begin
