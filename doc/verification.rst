@@ -24,12 +24,16 @@ The Python files are listed in the table below.
 File                           Contents
 =============================  =============================================
 ``dv/models/ddr_ctrl.py``      Controller model and burst memory
-``dv/models/dram_faults.py``   Cell, row, column, lane and alias faults
+``dv/models/dram_faults.py``   Cell, row, column, lane and alias faults,
+                               diagnosis fault sets and their scoring
 ``dv/models/ow_ref.py``        Program interpretation, data generator,
-                               compare and failure map
+                               compare, failure map, row bitmap and
+                               classifier
 ``dv/models/scoreboards.py``   Ordering, ID and request-format scoreboards
 ``dv/tests/top_env.py``        Clock, reset, APB, run helpers, model hookup
-``dv/tests/test_top_bist.py``  The tests of section 4
+``dv/tests/test_top_bist.py``  The run, log and error tests of section 4
+``dv/tests/test_top_diag.py``  The bitmap, classifier and diagnosis tests
+                               of section 4
 =============================  =============================================
 
 The clock period is 3.2 ns rather than the specified 3.125 ns, because an
@@ -139,13 +143,23 @@ The log records are packed bit for bit as in section 9.1, and the counters,
 storm state, row table and write-error capture are kept as in sections 9.2
 and 9.3.
 
+The row bitmap of section 9.4 is kept as one 65,536-bit integer with the
+window rank and first row taken from BITMAP_BASE. Every data fail sets the
+bit of its row offset and bank, or counts in BITMAP_OVF when it lies in
+another rank or outside the 4,096 rows. The bank row counts are the number
+of set bits of each bank. The classifier of section 9.5 is applied to the
+final log, counters, storm mask, row table and bank row counts, in the rule
+order DQ, column, row, bank and cell, with class 0 for read error records.
+
 After each run the test reads LOG_COUNT, LOG_DROPPED, SUPPRESSED,
 READ_ERR_COUNT, WRITE_ERR_COUNT, READ_COUNT, FAIL_COUNT, every DQ_COUNT and
 COL_COUNT, the row table and every log record over APB, and compares each
 with the model. The write-error capture is compared only in runs that have a
 write error, because the specification does not say whether START clears an
-earlier capture. The record's CLASS field is compared as well and must be 0,
-since no test requests classification.
+earlier capture. The record's CLASS field is compared as well and must be 0
+before CLASSIFY. The bitmap words, BITMAP_OVF, STATUS.BITMAP_OVERFLOW, IRQ
+BITMAP_OVF and the CLASS after CLASSIFY are compared only by the tests of
+``test_top_diag.py``.
 
 3.2 Scoreboards
 ---------------
@@ -172,9 +186,12 @@ Program      The number of BIST reads and writes issued in a run that ends done
 Both models carry self-checks, which run without a simulator
 (``python3 dv/models/ow_ref.py`` and ``python3 dv/models/dram_faults.py``)
 and as the test models_self_check. The first checks walk orders, loop
-iterations, program errors, the map, the layouts, the masks, storms and the
-record packing on worked cases. The second runs March C- in program order
-against each fault class and requires every fault in the model's log.
+iterations, program errors, the map, the layouts, the masks, storms, the
+record packing, the bitmap window edges and overflow, the window at the top
+of the row range, and the rule order of the classifier on worked cases. The
+second runs March C- in program order against each fault class and requires
+every fault in the model's log, and scores two diagnosis fault sets that
+hold one fault of each of the six diagnosed classes.
 
 4 Tests
 =======
@@ -229,9 +246,11 @@ random_aborts                Six random programs with random faults, each
                              aborted at a random cycle, some with one channel
                              held. STATE aborted (or the model's final state
                              when the run ended first), fewer ops issued than
-                             the program has, no AW left without its W, every
-                             ID answered once, log and counters equal the
-                             model's
+                             the program has unless responses were owed at
+                             the ABORT, ERROR and ERROR_INDEX kept when it
+                             came while stopping after a program error, no AW
+                             left without its W, every ID answered once, log
+                             and counters equal the model's
 element_fence                March C- over one address and over four, with AW
                              and W held 200 cycles at the reads and writes of
                              the last two steps of every pass and at the first
@@ -269,6 +288,25 @@ block_reset_mid_run          Block reset with BIST reads and writes in flight.
 streaming_rate               The streaming controller with a sequential write
                              element and a sequential read element of 2,048
                              bursts each, and two read-then-write elements
+bitmap_window                A dead lane, a row and a cell on a window of rank
+                             0 from row 8, with fails two rows below it, in
+                             rank 1, in its last two rows and two rows above
+                             it. A window at row 0x1F800 of rank 1 with fails
+                             in its last row and one row below it, read after
+                             the first run. A run with every fail inside the
+                             window. All 2,048 BITMAP words, BITMAP_OVF,
+                             STATUS.BITMAP_OVERFLOW and IRQ BITMAP_OVF equal
+                             the model's
+classify_records             CLASSIFY written while BUSY is refused with
+                             PSLVERR and does not set CLASSIFY_BUSY. CLASSIFY
+                             after a run with a dead lane, a column, a row, two
+                             cells and a read error response, repeated, then a
+                             column fault over 16 rows of one bank with storms
+                             off, with the window in that rank and in another.
+                             Every record, CLASS included, equals the model's,
+                             and classes 0 to 5 are each reached
+diagnosis_score              20 random fault sets an entry, ten entries
+                             (seeds 101 to 110), scored as in section 4.3
 ===========================  ===================================================
 
 4.2 Streaming measurement
@@ -294,12 +332,84 @@ Read then write, row fastest         0.969   none
 Read then write, column fastest      0.015   none
 ===================================  ======  ========
 
+4.3 Diagnosis score
+-------------------
+
+Each fault set is one March C- run with a solid background on one bank of
+4 rows and 4 burst columns (rank, bank and position drawn at random), with
+one to three faults drawn from stuck-at, transition, intra-row coupling,
+whole row, whole column and dead DQ. The thresholds part the classes. A
+whole row fails all 5 reads of each of its 4 columns and a whole column all
+5 reads of each of its 4 rows, so *TR* and *TC* are 20. *TL* is 12, above
+the fails that three cells can put on one lane and below the qualified fails
+of a dead lane. The background word has between 8 and 64 ones, so a row or
+column fault fails more than two lanes in every beat and never feeds a lane
+storm.
+
+Row, column and lane faults are placed on distinct rows, burst columns and
+lanes, and cells are kept off them, because a cell under a larger fault fails
+in the same reads and cannot be told from it. The two cells of a coupling lie
+in different bursts of one row, because a pair in one burst is written
+together and a solid background can hide the coupling from March C-.
+
+The runs are checked by the scoreboards, and the full register comparison
+of section 3.1 is left out to keep each entry short. For the same reason the
+configuration and program are written in full for the first set of an entry
+and only where they change for the others. After the run the test writes
+CLASSIFY, waits for CLASSIFY_BUSY to clear and reads the first five words of
+every record from the design. A record shows a fault as given in the
+table below.
+
+=================  ========================================================
+Fault              Records that show it
+=================  ========================================================
+Cell               The victim's address, with its lane in the DQ mask and
+                   its beat in the beat mask
+Whole row          The row key
+Whole column       The bank and burst column, with its beat in the beat mask
+Dead DQ            The lane in the DQ mask
+=================  ========================================================
+
+A fault is judged on the records that show it and no fault of another class,
+or on every record that shows it when there is no such record. It is correct
+when it has records and every one of them carries its class (cell for the
+three cell classes, row, column and DQ). A fault set is correct when every
+fault in it is correct. Every miss is printed with its fault set, the design's
+classes, and whether the model classifies the same set correctly. An entry
+passes with at least 19 of its 20 sets correct, and the target over the ten
+entries is 190 of 200, which is the 95% diagnosis target. The sets of
+an entry depend only on the seed of its list line, so a miss can be replayed
+on the models alone.
+
+The scores measured by the test runner of ``make test`` (``python3 dv/run.py``
+with the tests ``top_diag_score_1`` to ``top_diag_score_10``) are listed in
+the table below. An entry runs in about 40 s when it has the machine to itself.
+
+=================  =====  =======  ======
+Test               Seed   Correct  Needed
+=================  =====  =======  ======
+top_diag_score_1   101    20       19
+top_diag_score_2   102    20       19
+top_diag_score_3   103    19       19
+top_diag_score_4   104    20       19
+top_diag_score_5   105    20       19
+top_diag_score_6   106    20       19
+top_diag_score_7   107    20       19
+top_diag_score_8   108    20       19
+top_diag_score_9   109    20       19
+top_diag_score_10  110    20       19
+Total                     199      190
+=================  =====  =======  ======
+
+The one miss is set 11 of seed 103, two dead lanes and a stuck cell, for the
+reason given in section 6.
+
 5 Cover points
 ==============
 
 The cover points of the top-level BIST tests are listed in the table below.
-The tests compute the storm, row table, log, iteration, error-record and
-background points from the reference model and fail when one they name is
+The tests compute the storm, row table, log, iteration, error-record,
+background, bitmap edge and class points from the reference model and fail when one they name is
 not reached. The others are reached by construction of the named test. No
 coverage tool collects them yet.
 
@@ -333,6 +443,12 @@ APB access in the first cycle after reset       block_reset_mid_run
 Every program error code and its index          program_errors
 Map check refusing START                        program_errors
 Streaming at 0.9 bursts a cycle                 streaming_rate
+Bitmap fails below, above, in another rank      bitmap_window
+Bitmap window at the top of the row range       bitmap_window
+Bitmap cleared by START                         bitmap_window
+Every class, 0 to 5, after CLASSIFY             classify_records
+Bank class in and out of the window's rank      classify_records
+CLASSIFY refused while BUSY                     classify_records
 ==============================================  ================================
 
 6 Limits and known issues
@@ -342,8 +458,19 @@ The following are not covered by these tests or are open.
 
 - Mission traffic is held idle. Offline-mode SLVERR answers and mission
   traffic during a soft reset are exercised by the mission tests, and hammer
-  by top_hammer_one_at_a_time. Online and diagnostic runs, windows, pause,
-  the bitmap and the classifier are not exercised here.
+  by top_hammer_one_at_a_time. Online and diagnostic runs, windows and pause
+  are not exercised here.
+- CLASSIFY while CLASSIFY_BUSY is set is not tested, because the
+  specification gives no classifier duration to aim the second write at.
+- The diagnosis sets leave out faults placed under a larger fault, coupled
+  pairs in one burst, bank faults and aliasing, for the reasons given in
+  section 4.3. The bank class is reached by classify_records only.
+- The classification rules count every failing read in COL_COUNT and the
+  row table, masked lanes included. Two dead lanes that fail in
+  complementary March passes make every read fail, so every column and row
+  reaches *TC* and *TR*, and the records of a whole row or a cell in that
+  bank come out column. The model classifies these sets the same way, and
+  they are counted as misses.
 - The tests run on the team simulator and on Verilator. Line and branch
   coverage of every test list together is reported by ``make coverage``.
 - Reads in back-to-back read-only passes are not checked, for the reason

@@ -2,7 +2,8 @@
 # dram_faults.py : cell, row, column, lane and alias faults
 # ============================================================================
 
-from ow_ref import Phys, bus_bit
+from ow_ref import (BG_SOLID, CLASS_CELL, CLASS_COLUMN, CLASS_DQ, CLASS_NAMES, CLASS_ROW,
+                    Config, MODE_OFFLINE, Phys, Range, bus_bit, end, march_c_minus)
 
 FULL_WORD = (1 << 576) - 1
 
@@ -235,6 +236,188 @@ class DramFaults:
 
 
 # ============================================================================
+# Diagnosis fault sets
+# ============================================================================
+EXPECTED_CLASS = {"stuck": CLASS_CELL, "transition": CLASS_CELL, "coupling": CLASS_CELL,
+                  "row": CLASS_ROW, "column": CLASS_COLUMN, "lane": CLASS_DQ}
+DIAG_KINDS  = ("stuck", "transition", "coupling", "row", "column", "lane")
+DIAG_ROWS   = 4
+DIAG_COLS   = 4
+READ_PASSES = 5
+
+
+def diagnosis_config(rng):
+    """One bank of DIAG_ROWS rows and DIAG_COLS burst columns, thresholds that part the classes.
+
+    A whole row fails all 5 reads of each of its columns and a whole column all 5
+    reads of each row, so TR and TC sit at exactly those counts. Anything else
+    stays below them with at most three faults, because faults are placed apart
+    (see random_fault_set). TL sits above what three cells can reach on one lane
+    and below the qualified fails of a dead lane.
+    """
+    cfg = Config()
+    cfg.mode = MODE_OFFLINE
+    cfg.seed = rng.getrandbits(64)
+    while True:
+        cfg.bg_word = rng.getrandbits(72)
+        if 8 <= cfg.bg_word.bit_count() <= 64:
+            break
+    cfg.geometry = Phys(rank=1, bg=3, ba=3, row=0x3F, col=0x1F)
+    first = Phys(rng.randrange(2), rng.randrange(4), rng.randrange(4),
+                 rng.randrange(0x40 - DIAG_ROWS + 1), rng.randrange(0x20 - DIAG_COLS + 1))
+    last = Phys(first.rank, first.bg, first.ba, first.row + DIAG_ROWS - 1,
+                first.col + DIAG_COLS - 1)
+    cfg.ranges[0] = Range(first, last)
+    cfg.storm_lane = 12
+    cfg.storm_row = READ_PASSES * DIAG_COLS
+    cfg.storm_col = READ_PASSES * DIAG_ROWS
+    return cfg
+
+
+def diagnosis_program():
+    return march_c_minus(0, BG_SOLID) + [end()]
+
+
+def random_fault_set(rng, cfg):
+    """One to three faults of the six diagnosed classes, placed apart.
+
+    Row, column and lane faults are drawn first, on distinct rows, burst
+    columns and lanes. Cells are then kept off those rows, burst columns and
+    lanes, because a cell under a larger fault fails in the same reads and
+    cannot be told from it. A coupled pair lies in two bursts of one row. In
+    one burst the pair is written together, and a solid background can hide
+    the coupling from March C-.
+    """
+    region = cfg.ranges[0]
+    rank, bg, ba = region.first.rank, region.first.bg, region.first.ba
+    rows = list(range(region.first.row, region.last.row + 1))
+    cols = list(range(region.first.col, region.last.col + 1))
+    kinds = [rng.choice(DIAG_KINDS) for _ in range(rng.randint(1, 3))]
+    kinds.sort(key=lambda kind: EXPECTED_CLASS[kind] == CLASS_CELL)
+    used_rows, used_cols, used_lanes = set(), set(), set()
+    faults = []
+
+    def free_cell(row=None, other_than=None):
+        while True:
+            cell_row = rng.choice(rows) if row is None else row
+            col = rng.choice(cols)
+            lane = rng.randrange(72)
+            if (cell_row in used_rows or col in used_cols or lane in used_lanes
+                    or col == other_than):
+                continue
+            return Cell(rank, bg, ba, cell_row, 8 * col + rng.randrange(8), lane)
+
+    for kind in kinds:
+        if kind == "row":
+            free = [row for row in rows if row not in used_rows]
+            if len(free) <= 1:
+                kind = "stuck"
+            else:
+                row = rng.choice(free)
+                used_rows.add(row)
+                faults.append(RowFault(rank, bg, ba, row, rng.choice((0, 1, "invert"))))
+                continue
+        if kind == "column":
+            free = [col for col in cols if col not in used_cols]
+            if len(free) <= 1:
+                kind = "stuck"
+            else:
+                col = rng.choice(free)
+                used_cols.add(col)
+                faults.append(ColumnFault(rank, bg, ba, 8 * col + rng.randrange(8),
+                                          rng.randrange(2)))
+                continue
+        if kind == "lane":
+            lane = rng.choice([lane for lane in range(72) if lane not in used_lanes])
+            used_lanes.add(lane)
+            faults.append(DeadLane(lane, rng.randrange(2)))
+            continue
+        cell = free_cell()
+        if kind == "stuck":
+            faults.append(StuckAt(cell, rng.randrange(2)))
+        elif kind == "transition":
+            faults.append(Transition(cell, rising=bool(rng.randrange(2))))
+        else:
+            other = free_cell(cell.row, other_than=cell.column >> 3)
+            faults.append(Coupling(cell, other, rng.choice(("rise", "fall", "any")),
+                                   rng.choice((0, 1, "invert"))))
+    return faults
+
+
+def fault_records(fault, log):
+    """Indices of the data-fail records that show this fault."""
+    hits = []
+    for index, record in enumerate(log):
+        if record.kind != 0:
+            continue
+        phys = record.phys
+        if fault.kind == "row":
+            match = phys.row_key() == fault.key
+        elif fault.kind == "column":
+            match = ((phys.rank, phys.bg, phys.ba, phys.col)
+                     == (fault.rank, fault.bg, fault.ba, fault.column >> 3)
+                     and (record.beat_mask >> (fault.column & 7)) & 1)
+        elif fault.kind == "lane":
+            match = ((record.dq_mask >> fault.lane) & 1
+                     and (fault.rank is None or fault.rank == phys.rank))
+        else:
+            victim = fault.victims()[0]
+            match = (phys == victim.phys() and (record.dq_mask >> victim.lane) & 1
+                     and (record.beat_mask >> (victim.column & 7)) & 1)
+        if match:
+            hits.append(index)
+    return hits
+
+
+def score_fault_set(faults, log, classes):
+    """Per fault (expected class, classes seen, correct) against the injected list.
+
+    The records that show this fault and no fault of another class decide. A
+    fault with no such record is judged on every record that shows it. A
+    fault is correct when it has records and each of them carries its
+    expected class.
+    """
+    shown = [set(fault_records(fault, log)) for fault in faults]
+    verdicts = []
+    for index, fault in enumerate(faults):
+        others = set().union(*(shown[k] for k in range(len(faults))
+                               if EXPECTED_CLASS[faults[k].kind] != EXPECTED_CLASS[fault.kind]))
+        basis = sorted(shown[index] - others) or sorted(shown[index])
+        seen = [classes[record] for record in basis]
+        expected = EXPECTED_CLASS[fault.kind]
+        verdicts.append((expected, seen, bool(seen) and all(c == expected for c in seen)))
+    return verdicts
+
+
+def describe(fault):
+    if fault.kind in ("stuck",):
+        return f"stuck-at {fault.value} {fault.cell}"
+    if fault.kind == "transition":
+        return f"transition {'up' if fault.rising else 'down'} {fault.cell}"
+    if fault.kind == "coupling":
+        return (f"coupling {fault.trigger}/{fault.effect} {fault.aggressor} -> "
+                f"{fault.victim}")
+    if fault.kind == "row":
+        return (f"row {fault.value} rank {fault.rank} bg {fault.bg} ba {fault.ba} "
+                f"row {fault.row}")
+    if fault.kind == "column":
+        return (f"column {fault.value} rank {fault.rank} bg {fault.bg} ba {fault.ba} "
+                f"column {fault.column}")
+    return f"dead DQ {fault.lane} at {fault.value}"
+
+
+def verdict_text(faults, verdicts):
+    parts = []
+    for fault, (expected, seen, ok) in zip(faults, verdicts):
+        histogram = {}
+        for value in seen:
+            histogram[CLASS_NAMES[value]] = histogram.get(CLASS_NAMES[value], 0) + 1
+        parts.append(f"{describe(fault)}: expected {CLASS_NAMES[expected]}, seen "
+                     f"{histogram or 'no record'}{'' if ok else ' MISS'}")
+    return "; ".join(parts)
+
+
+# ============================================================================
 # Self-check: March C- in program order against each fault class
 # ============================================================================
 def software_run(cfg, program, faults):
@@ -295,6 +478,24 @@ def self_check():
 
     alias = software_run(cfg, program, [Alias(Phys(0, 0, 0, 0, 1), Phys(0, 0, 0, 3, 1))])
     assert alias.fmap.fail_count, "alias not caught"
+
+    # diagnosis scoring on sets with one fault of each class
+    import random
+    cfg = diagnosis_config(random.Random(3))
+    first = cfg.ranges[0].first
+    rank, bg, ba, row, col = first.rank, first.bg, first.ba, first.row, first.col
+    sets = [
+        [DeadLane(9, 1), RowFault(rank, bg, ba, row + 1, "invert"),
+         ColumnFault(rank, bg, ba, 8 * (col + 2) + 4, 0)],
+        [StuckAt(Cell(rank, bg, ba, row + 3, 8 * col + 1, 70), 0),
+         Transition(Cell(rank, bg, ba, row, 8 * (col + 1) + 7, 33), rising=True),
+         Coupling(Cell(rank, bg, ba, row + 2, 8 * col, 5),
+                  Cell(rank, bg, ba, row + 2, 8 * (col + 3) + 2, 61), "rise", "invert")],
+    ]
+    for faults in sets:
+        run = software_run(cfg, diagnosis_program(), faults)
+        verdicts = score_fault_set(faults, run.fmap.log, run.fmap.classify())
+        assert all(ok for _, _, ok in verdicts), verdict_text(faults, verdicts)
     print("dram_faults self-check passed")
 
 

@@ -35,6 +35,12 @@ MODE_OFFLINE, MODE_ONLINE, MODE_DIAG = 0, 1, 2
 
 LOG_DEPTH   = 256
 ROW_ENTRIES = 16
+BITMAP_ROWS = 4096
+BITMAP_BITS = 65536
+BITMAP_REGS = 2048
+BANKS       = 16
+BANK_ROWS   = 16
+ROW_MAX     = 0x1FFFF
 COUNT_SAT   = 0xFFFF
 WORD_SAT    = 0xFFFFFFFF
 ITER_MOD    = 2048
@@ -54,10 +60,17 @@ REG = {
     "STRAY_COUNT": 0x0E0, "VIOL_COUNT": 0x0E4,
     "BITMAP_OVF": 0x0F0, "READ_COUNT": 0x0F4, "FAIL_COUNT": 0x0F8,
     "DQ_COUNT": 0x200, "COL_COUNT": 0x400, "ROW_KEY": 0x600, "ROW_FAILS": 0x604,
-    "PROG": 0x800, "LOG": 0x1000,
+    "PROG": 0x800, "LOG": 0x1000, "BITMAP": 0x4000,
 }
 
 CTRL_START, CTRL_ABORT, CTRL_SOFT_RESET, CTRL_CLASSIFY = 1, 2, 4, 8
+
+CLASS_NONE, CLASS_CELL, CLASS_ROW, CLASS_COLUMN, CLASS_DQ, CLASS_BANK = 0, 1, 2, 3, 4, 5
+CLASS_NAMES = ("none", "cell", "row", "column", "DQ", "bank", "code 6", "code 7")
+
+IRQ_BITMAP_OVF         = 1 << 6
+STATUS_BITMAP_OVERFLOW = 1 << 7
+STATUS_CLASSIFY_BUSY   = 1 << 23
 
 
 # ============================================================================
@@ -289,6 +302,8 @@ class Config:
         self.storm_lane = 0
         self.storm_row = 0
         self.storm_col = 0
+        self.bitmap_rank = 0
+        self.bitmap_first = 0
 
     def registers(self):
         """(offset, value) pairs that program this configuration."""
@@ -303,6 +318,7 @@ class Config:
             (REG["GEOM_ROW"], geo.row),
             (REG["GEOM_BANK"], geo.col | (geo.ba << 8) | (geo.bg << 12) | (geo.rank << 16)),
             (REG["STORM"], self.storm_lane | (self.storm_row << 8) | (self.storm_col << 16)),
+            (REG["BITMAP_BASE"], self.bitmap_first | (self.bitmap_rank << 24)),
         ]
         for index, rng in enumerate(self.ranges):
             for word, value in enumerate(rng.registers()):
@@ -616,11 +632,21 @@ def _lanes(mask):
         mask ^= low
 
 
-class FailureMap:
-    """Counters, storm state, row table and log of section 9."""
+def bank_index(phys):
+    return (phys.bg << 2) | phys.ba
 
-    def __init__(self, storm_lane=0, storm_row=0, storm_col=0):
+
+class FailureMap:
+    """Counters, storm state, row table, log, bitmap and classifier of section 9."""
+
+    def __init__(self, storm_lane=0, storm_row=0, storm_col=0, bitmap_rank=0,
+                 bitmap_first=0):
         self.tl, self.tr, self.tc = storm_lane, storm_row, storm_col
+        self.bitmap_rank = bitmap_rank
+        self.bitmap_first = bitmap_first
+        self.bitmap = 0
+        self.bitmap_ovf = 0
+        self.bank_rows = [0] * BANKS
         self.log = []
         self.log_dropped = 0
         self.suppressed = 0
@@ -658,6 +684,61 @@ class FailureMap:
     def log_full(self):
         return len(self.log) >= LOG_DEPTH
 
+    # ------------------------------------------------------------------------
+    # Row bitmap
+    # ------------------------------------------------------------------------
+    def bitmap_bit(self, phys):
+        """Bit index of a failing read in the window, or None outside it."""
+        offset = phys.row - self.bitmap_first
+        if phys.rank != self.bitmap_rank or not 0 <= offset < BITMAP_ROWS:
+            return None
+        return offset * BANKS + bank_index(phys)
+
+    def _mark_bitmap(self, phys):
+        bit = self.bitmap_bit(phys)
+        if bit is None:
+            self.bitmap_ovf = min(self.bitmap_ovf + 1, WORD_SAT)
+            return
+        if not (self.bitmap >> bit) & 1:
+            self.bitmap |= 1 << bit
+            self.bank_rows[bank_index(phys)] += 1
+
+    def bitmap_registers(self):
+        """BITMAP0 to BITMAP2047."""
+        return [(self.bitmap >> (32 * j)) & 0xFFFFFFFF for j in range(BITMAP_REGS)]
+
+    def bitmap_overflow(self):
+        return self.bitmap_ovf > 0
+
+    # ------------------------------------------------------------------------
+    # Classifier
+    # ------------------------------------------------------------------------
+    def row_count(self, key):
+        if key in self.row_keys:
+            return self.row_fails[self.row_keys.index(key)]
+        return None
+
+    def class_of(self, record):
+        if record.kind != 0:
+            return CLASS_NONE
+        phys = record.phys
+        if self.tl and record.dq_mask & ~self.masked == 0:
+            return CLASS_DQ
+        if self.tc and self.col_count[phys.col] >= self.tc:
+            return CLASS_COLUMN
+        count = self.row_count(phys.row_key())
+        if self.tr and count is not None and count >= self.tr:
+            return CLASS_ROW
+        if phys.rank == self.bitmap_rank and self.bank_rows[bank_index(phys)] >= BANK_ROWS:
+            return CLASS_BANK
+        return CLASS_CELL
+
+    def classify(self):
+        """CLASS of every record, written into the log as CLASSIFY does."""
+        for record in self.log:
+            record.fault_class = self.class_of(record)
+        return [record.fault_class for record in self.log]
+
     def process(self, phys, resp, element_index, op, iteration, dq, beats, qual,
                 compared=True):
         self.read_count = min(self.read_count + 1, WORD_SAT)
@@ -669,8 +750,9 @@ class FailureMap:
         if not compared or dq == 0:
             return
 
-        # counters
+        # counters and bitmap
         self.fail_count = min(self.fail_count + 1, WORD_SAT)
+        self._mark_bitmap(phys)
         for lane in _lanes(dq):
             self.dq_count[lane] = min(self.dq_count[lane] + 1, COUNT_SAT)
         col_before = self.col_count[phys.col]
@@ -736,7 +818,8 @@ class ReferenceModel:
         self.program = list(program)
         self.run = interpret(self.program, cfg)
         self.order = ProgramOrder(self.run, cfg)
-        self.fmap = FailureMap(cfg.storm_lane, cfg.storm_row, cfg.storm_col)
+        self.fmap = FailureMap(cfg.storm_lane, cfg.storm_row, cfg.storm_col,
+                               cfg.bitmap_rank, cfg.bitmap_first)
         self.issued = defaultdict(int)
         self.issued_writes = defaultdict(int)
         self.in_flight = {}
@@ -882,6 +965,45 @@ def self_check():
                        phys=phys, beat_mask=0x81, dq_mask=1 << 71, storm_lanes=1 << 3)
     assert LogRecord.unpack(record.pack()).pack() == record.pack()
     assert (record.pack() >> 215) & 1 == 0 and (record.pack() >> 147) & 1 == 1
+
+    # bitmap window, overflow and bank row counts
+    fmap = FailureMap(bitmap_rank=1, bitmap_first=100)
+    fmap.process(Phys(1, 1, 2, 100, 0), 0, 1, 0, 0, 1, 1, 1)
+    fmap.process(Phys(1, 3, 3, 100 + 4095, 9), 0, 1, 0, 0, 1, 1, 1)
+    fmap.process(Phys(1, 1, 2, 100, 5), 0, 1, 0, 0, 1, 1, 1)
+    for outside in (Phys(1, 0, 0, 99, 0), Phys(1, 0, 0, 100 + 4096, 0), Phys(0, 0, 0, 100, 0)):
+        fmap.process(outside, 0, 1, 0, 0, 1, 1, 1)
+    fmap.process(Phys(1, 0, 0, 101, 0), 2, 1, 0, 0, 0, 0, 0)
+    words = fmap.bitmap_registers()
+    assert words[0] == 1 << 6 and words[2047] == 1 << 31 and sum(map(bool, words)) == 2
+    assert fmap.bitmap_ovf == 3 and fmap.bank_rows[6] == 1 and fmap.bank_rows[15] == 1
+    top = FailureMap(bitmap_first=0x1F800)
+    top.process(Phys(0, 0, 1, 0x1FFFF, 0), 0, 1, 0, 0, 1, 1, 1)
+    top.process(Phys(0, 0, 1, 0x1F7FF, 0), 0, 1, 0, 0, 1, 1, 1)
+    assert top.bitmap == 1 << (2047 * 16 + 1) and top.bitmap_ovf == 1
+
+    # classifier order: DQ, column, row, bank, cell
+    fmap = FailureMap(storm_lane=2, storm_row=3, storm_col=4)
+    lane_read = Phys(0, 0, 0, 0, 0)
+    for row in range(3):
+        fmap.process(Phys(0, 0, 0, row, 0), 0, 1, 0, 0, 1 << 7, 1, 1 << 7)
+    for row in range(4):
+        fmap.process(Phys(0, 0, 1, row, 9), 0, 1, 0, 0, 0xF0F0, 1, 0)
+    for col in range(10, 13):
+        fmap.process(Phys(0, 1, 0, 5, col), 0, 1, 0, 0, 0xF00, 1, 0)
+    fmap.process(Phys(0, 1, 1, 6, 20), 0, 1, 0, 0, 1 << 40, 1, 1 << 40)
+    fmap.process(lane_read, 3, 1, 0, 0, 0, 0, 0)
+    classes = fmap.classify()
+    assert classes == [CLASS_DQ, CLASS_DQ, CLASS_COLUMN, CLASS_COLUMN, CLASS_COLUMN,
+                       CLASS_COLUMN, CLASS_ROW, CLASS_ROW, CLASS_ROW, CLASS_CELL,
+                       CLASS_NONE], classes
+    banked = FailureMap(bitmap_rank=0)
+    for row in range(16):
+        banked.process(Phys(0, 2, 1, row, 3), 0, 1, 0, 0, 1 << row, 1, 1 << row)
+    banked.process(Phys(0, 2, 0, 0, 3), 0, 1, 0, 0, 1, 1, 1)
+    banked.process(Phys(1, 2, 1, 0, 3), 0, 1, 0, 0, 1, 1, 1)
+    assert banked.bank_rows[9] == 16
+    assert banked.classify() == [CLASS_BANK] * 16 + [CLASS_CELL, CLASS_CELL]
     print("ow_ref self-check passed")
 
 

@@ -535,19 +535,26 @@ async def random_aborts(dut):
         await ClockCycles(dut.clk, wait)
         if held:
             env.ctrl.hold(held, rng.randint(20, 200))
+        owed = env.ctrl.outstanding_reads() + env.ctrl.outstanding_writes()
         await env.abort()
         status = await env.wait_final(RUN_TIMEOUT)
         await env.wait_idle_controller()
         await ClockCycles(dut.clk, 20)
         bench.detach()
         found = list(bench.scoreboard_errors())
-        expected_state, _, _ = bench.reference.expected_status()
+        expected_state, error, index = bench.reference.expected_status()
         total = bench.reference.total_reads() + bench.reference.total_writes()
         issued = bench.requests.bist_reads + bench.requests.bist_writes
         if status.state == STATE_ABORTED:
             aborted += 1
-            if issued >= total:
-                found.append("aborted after every op was issued")
+            # An ABORT while stopping after a program error, or while responses
+            # are owed, ends in aborted with every op issued.
+            if expected_state == STATE_PROG_ERROR and issued >= total:
+                if (status.error, status.error_index) != (error, index):
+                    found.append(f"ERROR {status.error} index {status.error_index} not kept "
+                                 f"by the ABORT, expected {error} index {index}")
+            elif issued >= total and not owed:
+                found.append("aborted after every op was issued and answered")
         elif status.state != expected_state:
             found.append(f"STATE {status.state}, expected aborted or {expected_state}")
         if env.ctrl.unpaired():

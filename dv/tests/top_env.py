@@ -6,19 +6,20 @@ import logging
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from ddr_ctrl import BurstMemory, DdrController
 from dram_faults import DramFaults
-from ow_ref import (REG, CTRL_ABORT, CTRL_SOFT_RESET, CTRL_START, STATE_ABORTED,
-                    STATE_DONE, STATE_FATAL, STATE_PROG_ERROR, LogRecord, ReferenceModel,
-                    end)
+from ow_ref import (REG, BITMAP_REGS, CLASS_NAMES, CTRL_ABORT, CTRL_CLASSIFY,
+                    CTRL_SOFT_RESET, CTRL_START, IRQ_BITMAP_OVF, STATE_ABORTED, STATE_DONE,
+                    STATE_FATAL, STATE_PROG_ERROR, LogRecord, ReferenceModel, end)
 from scoreboards import IdScoreboard, OrderScoreboard, RequestScoreboard, source_of
 
 CLOCK_PS     = 3200
 FINAL_STATES = (STATE_DONE, STATE_ABORTED, STATE_PROG_ERROR, STATE_FATAL)
 IRQ_FINAL    = 0x7
+APB_WAIT_LIMIT = 16
 
 MISSION_INPUTS = ("awvalid", "awid", "awaddr", "awlen", "awsize", "awburst", "awlock",
                   "awcache", "awprot", "awqos", "wvalid", "wdata", "wstrb", "wlast",
@@ -27,7 +28,8 @@ MISSION_INPUTS = ("awvalid", "awid", "awaddr", "awlen", "awsize", "awburst", "aw
 
 
 class Status:
-    __slots__ = ("raw", "state", "busy", "srst_busy", "log_full", "error", "error_index")
+    __slots__ = ("raw", "state", "busy", "srst_busy", "log_full", "bitmap_overflow", "error",
+                 "error_index", "classify_busy")
 
     def __init__(self, raw):
         self.raw = raw
@@ -35,8 +37,10 @@ class Status:
         self.busy = (raw >> 4) & 1
         self.srst_busy = (raw >> 5) & 1
         self.log_full = (raw >> 6) & 1
+        self.bitmap_overflow = (raw >> 7) & 1
         self.error = (raw >> 8) & 0xF
         self.error_index = (raw >> 16) & 0x3F
+        self.classify_busy = (raw >> 23) & 1
 
     def __repr__(self):
         return (f"Status(state={self.state}, busy={self.busy}, srst_busy={self.srst_busy}, "
@@ -78,6 +82,7 @@ class TopEnv:
         if idle_mission:
             self.idle_mission()
         self.bench = None
+        self.configured = {}
 
     def idle_mission(self):
         for port in ("tm_axi", "cpu_axi"):
@@ -106,6 +111,38 @@ class TopEnv:
             offset = REG[offset]
         await self.apb.write(offset, value & 0xFFFFFFFF, error_expected=error_expected)
 
+    async def write_response(self, offset, value):
+        """One APB write driven on the pins. Returns PSLVERR rather than failing on it."""
+        if isinstance(offset, str):
+            offset = REG[offset]
+        dut = self.dut
+
+        # the APB master releases PSEL on the edge after its last transfer
+        await self.apb.wait()
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.apb_psel.value = 1
+        dut.apb_paddr.value = offset
+        dut.apb_pwdata.value = value & 0xFFFFFFFF
+        dut.apb_pwrite.value = 1
+        dut.apb_pstrb.value = 0xF
+        dut.apb_penable.value = 0
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        await FallingEdge(dut.clk)
+        for _ in range(APB_WAIT_LIMIT):
+            if int(dut.apb_pready.value):
+                break
+            await FallingEdge(dut.clk)
+        else:
+            raise TimeoutError(f"APB write to {offset:#x} without PREADY")
+        error = int(dut.apb_pslverr.value)
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        return error
+
     async def read(self, offset):
         if isinstance(offset, str):
             offset = REG[offset]
@@ -115,9 +152,13 @@ class TopEnv:
     async def status(self):
         return Status(await self.read("STATUS"))
 
-    async def configure(self, cfg):
+    async def configure(self, cfg, changed_only=False):
+        """Write the configuration, or with changed_only only what differs from the last one."""
         for offset, value in cfg.registers():
+            if changed_only and self.configured.get(offset) == value:
+                continue
             await self.write(offset, value)
+            self.configured[offset] = value
 
     async def load_program(self, words):
         words = list(words)
@@ -159,6 +200,31 @@ class TopEnv:
             waited += poll + 3
         raise TimeoutError(f"BIST still running after {timeout_cycles} cycles: "
                            f"{await self.status()}")
+
+    async def classify(self, timeout_cycles=20_000, poll=8):
+        """CTRL.CLASSIFY, then wait for STATUS.CLASSIFY_BUSY to clear."""
+        await self.write("CTRL", CTRL_CLASSIFY)
+        waited = 0
+        while waited < timeout_cycles:
+            status = await self.status()
+            if not status.classify_busy:
+                return status
+            await ClockCycles(self.dut.clk, poll)
+            waited += poll + 3
+        raise TimeoutError(f"classifier still busy after {timeout_cycles} cycles: {status}")
+
+    async def read_records(self, count, words=range(8)):
+        """Log records 0 to count - 1, only the given 32-bit words read."""
+        records = []
+        for index in range(count):
+            value = 0
+            for word in words:
+                value |= await self.read(REG["LOG"] + 32 * index + 4 * word) << (32 * word)
+            records.append(value)
+        return records
+
+    async def read_bitmap(self):
+        return [await self.read(REG["BITMAP"] + 4 * j) for j in range(BITMAP_REGS)]
 
     async def wait_idle_controller(self, timeout_cycles=5000):
         for _ in range(timeout_cycles):
@@ -300,4 +366,36 @@ class BistBench:
             if seen["LOG"][index] != record.pack():
                 problems.append(f"log {index}: expected {record}, "
                                 f"seen {LogRecord.unpack(seen['LOG'][index])}")
+        return problems
+
+    def compare_bitmap(self, words, overflow_count, status, irq_status):
+        """Bitmap words, BITMAP_OVF, STATUS.BITMAP_OVERFLOW and IRQ BITMAP_OVF."""
+        fmap = self.reference.fmap
+        problems = []
+        for j, want in enumerate(fmap.bitmap_registers()):
+            if words[j] != want:
+                problems.append(f"BITMAP{j}: expected {want:#010x}, seen {words[j]:#010x}")
+        if overflow_count != fmap.bitmap_ovf:
+            problems.append(f"BITMAP_OVF: expected {fmap.bitmap_ovf}, seen {overflow_count}")
+        if status.bitmap_overflow != fmap.bitmap_overflow():
+            problems.append(f"STATUS.BITMAP_OVERFLOW {status.bitmap_overflow}, expected "
+                            f"{int(fmap.bitmap_overflow())}")
+        if bool(irq_status & IRQ_BITMAP_OVF) != fmap.bitmap_overflow():
+            problems.append(f"IRQ_STATUS {irq_status:#x}, BITMAP_OVF expected "
+                            f"{int(fmap.bitmap_overflow())}")
+        return problems
+
+    def compare_classes(self, records):
+        """Every log record after CLASSIFY, CLASS included, against the model."""
+        fmap = self.reference.fmap
+        fmap.classify()
+        problems = []
+        if len(records) != len(fmap.log):
+            problems.append(f"{len(records)} records read, model has {len(fmap.log)}")
+        for index, (value, record) in enumerate(zip(records, fmap.log)):
+            seen = LogRecord.unpack(value)
+            if value != record.pack():
+                problems.append(f"log {index}: expected CLASS "
+                                f"{CLASS_NAMES[record.fault_class]} {record}, seen CLASS "
+                                f"{CLASS_NAMES[seen.fault_class]} {seen}")
         return problems
