@@ -51,7 +51,7 @@ coverage:
 	rm -rf $(BUILD)/tests $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
 	status=0; \
-	python3 dv/run.py --sim verilator --coverage --output $(BUILD)/tests || status=$$?; \
+	python3 dv/run.py --sim verilator --coverage --timeout 300 --output $(BUILD)/tests || status=$$?; \
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/tests/*/coverage.dat; \
 	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
 	  | tee $(BUILD)/coverage/summary.txt; \
