@@ -12,3 +12,5 @@ rtl/cmp/ow_datagen.sv
 rtl/checkers/ow_chk_handshake.sv
 -f rtl/checkers/issue_chk.f
 dv/tb/ow_issue_tb.sv
+rtl/checkers/ow_formal_tracker.sv
+rtl/checkers/ow_formal_issue_bind.sv

@@ -10,3 +10,6 @@ rtl/if/ow_fwdec_if.sv
 -f rtl/checkers/lib_chk.f
 -f rtl/checkers/share_chk.f
 dv/tb/ow_share_tb.sv
+rtl/checkers/ow_formal_wait.sv
+rtl/checkers/ow_formal_route.sv
+rtl/checkers/ow_formal_share_bind.sv

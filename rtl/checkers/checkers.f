@@ -6,3 +6,4 @@
 -f rtl/checkers/cmp_chk.f
 -f rtl/checkers/fmap_chk.f
 -f rtl/checkers/share_chk.f
+-f rtl/checkers/formal_chk.f

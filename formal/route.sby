@@ -1,0 +1,41 @@
+# =============================================================================
+# route.sby : response routing and per-ID order of ow_share
+# =============================================================================
+
+[tasks]
+bmc3
+
+[options]
+mode bmc
+depth 12
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -f files.f route.sv --top formal_route
+prep -top formal_route
+
+[files]
+files.f
+../rtl/pkg/ow_pkg.sv
+../rtl/share/ow_share_pkg.sv
+../rtl/if/ow_axi_if.sv
+../rtl/if/ow_bist_axi_if.sv
+../rtl/if/ow_cfg_if.sv
+../rtl/if/ow_fwdec_if.sv
+../rtl/if/ow_run_if.sv
+../rtl/if/ow_share_ctl_if.sv
+../rtl/lib/ow_eb.sv
+../rtl/lib/ow_fifo.sv
+../rtl/lib/ow_join.sv
+../rtl/share/ow_share_arb.sv
+../rtl/share/ow_share_req.sv
+../rtl/share/ow_share_port.sv
+../rtl/share/ow_share_track.sv
+../rtl/share/ow_share_local.sv
+../rtl/share/ow_share_route.sv
+../rtl/share/ow_share_worder.sv
+../rtl/share/ow_share_bist.sv
+../rtl/share/ow_share.sv
+route.sv

@@ -1,0 +1,26 @@
+# =============================================================================
+# wait_arb.sby : wait bound of one request channel arbiter
+# =============================================================================
+
+[tasks]
+read  pdr
+write pdr
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read:  read_slang ow_pkg.sv ow_share_pkg.sv ow_eb.sv ow_share_arb.sv ow_share_req.sv wait_arb.sv --top formal_wait_arb -G WRITE=0
+write: read_slang ow_pkg.sv ow_share_pkg.sv ow_eb.sv ow_share_arb.sv ow_share_req.sv wait_arb.sv --top formal_wait_arb -G WRITE=1
+prep -top formal_wait_arb
+
+[files]
+../rtl/pkg/ow_pkg.sv
+../rtl/share/ow_share_pkg.sv
+../rtl/lib/ow_eb.sv
+../rtl/share/ow_share_arb.sv
+../rtl/share/ow_share_req.sv
+wait_arb.sv

@@ -1,0 +1,151 @@
+// ============================================================================
+// wait_arb.sv : wait bound of one request channel arbiter
+// ============================================================================
+
+module formal_wait_arb
+  import ow_pkg::*;
+  import ow_share_pkg::*;
+#(
+    parameter bit WRITE = 1'b1
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [PORTS-1:0][WEIGHT_W-1:0] weight,
+    input logic                           bist_valid,
+    input logic                           bist_allowed,
+    input logic                           bist_data_room,
+    input logic [PORTS-1:0]               mission_valid,
+    input logic                           refuse,
+    input logic [PORTS-1:0]               local_room,
+    input logic [PORTS-1:0]               seq_room,
+    input logic                           worder_room,
+    input logic                           ddr_ready
+);
+
+  localparam int unsigned WAIT_BOUND = 12;
+
+  // ==========================================================================
+  // Arbiter and controller stage
+  // ==========================================================================
+  logic                 bist_grant;
+  logic     [PORTS-1:0] forward_grant;
+  logic     [PORTS-1:0] local_grant;
+  logic     [PORTS-1:0] grant;
+  logic                 ddr_valid;
+  ddr_req_t             ddr_req;
+  logic     [PORTS-1:0] mission_request;
+  logic                 last_bist;
+  logic                 forward_room;
+  logic                 bist_room;
+
+  ow_share_req u_req (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .weight         (weight),
+      .bist_valid     (bist_valid),
+      .bist_id        ('0),
+      .bist_addr      ('0),
+      .bist_allowed   (bist_allowed),
+      .bist_room      (bist_room),
+      .mission_valid  (mission_valid),
+      .mission_head   ('0),
+      .mission_refuse ({PORTS{refuse}}),
+      .local_room     (local_room),
+      .seq_room       (seq_room),
+      .forward_room   (forward_room),
+      .bist_grant     (bist_grant),
+      .forward_grant  (forward_grant),
+      .local_grant    (local_grant),
+      .ddr_valid      (ddr_valid),
+      .ddr_ready      (ddr_ready),
+      .ddr_req        (ddr_req),
+      .mission_request(mission_request),
+      .last_bist      (last_bist)
+  );
+
+  assign grant = forward_grant | local_grant;
+
+  // Write-order room gates the BIST and forwarded writes alike
+  assign forward_room = !WRITE || worder_room;
+  assign bist_room    = !WRITE || (worder_room && bist_data_room);
+
+  // ==========================================================================
+  // Reset and previous values
+  // ==========================================================================
+  logic                           started = 1'b0;
+  logic [PORTS-1:0][WEIGHT_W-1:0] weight_q;
+  logic                           refuse_q;
+  logic [PORTS-1:0]               waiting_q;
+  logic [PORTS-1:0]               eligible_q;
+
+
+  always_ff @(posedge clk) begin
+    started    <= 1'b1;
+    weight_q   <= weight;
+    refuse_q   <= refuse;
+    waiting_q  <= rst_n ? (mission_valid & ~grant) : '0;
+    eligible_q <= seq_room & (local_room | ~{PORTS{refuse}});
+  end
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // The port stage holds its head until the grant. Only the port's own grants
+  // use up its per-ID room and its local responder slots, so once the head is
+  // eligible it stays so until granted. Weights and mode are register values
+  // that stay put while requests wait.
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (weight == weight_q);
+      assume (refuse == refuse_q);
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_env
+    always_comb begin
+      assume ((weight[p] >= WEIGHT_W'(1)) && (weight[p] <= WEIGHT_W'(4)));
+      if (started && rst_n && waiting_q[p]) begin
+        assume (mission_valid[p]);
+        if (eligible_q[p]) begin
+          assume (seq_room[p] && (local_room[p] || !refuse));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Wait counters
+  // ==========================================================================
+  // A refused head counts every cycle in which it is eligible, a forwarded
+  // one only cycles with the controller ready and write-order room.
+  for (genvar p = 0; p < PORTS; p++) begin : g_wait
+    logic       counted;
+    logic [3:0] wait_count;
+
+    assign counted = seq_room[p] && (refuse ? local_room[p] : (ddr_ready && forward_room));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !mission_valid[p] || grant[p]) begin
+        wait_count <= '0;
+      end else if (counted) begin
+        wait_count <= wait_count + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (started && rst_n) begin
+        a_wait : assert (wait_count < 4'(WAIT_BOUND));
+      end
+    end
+  end
+
+  // BIST never twice in a row while a mission request waits
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      a_bist_alternates : assert (!(bist_grant && (mission_request != '0) && last_bist));
+    end
+  end
+
+endmodule

@@ -1,0 +1,16 @@
+// ============================================================================
+// ow_formal_issue_bind.sv : binds the free list ownership checker
+// ============================================================================
+
+bind ow_issue_ids ow_formal_tracker #(
+    .IDS(IDS)
+) u_formal_tracker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .take     (take),
+    .available(available),
+    .take_id  (take_id),
+    .give     (give),
+    .give_id  (give_id),
+    .count    (count_q)
+);

@@ -1,0 +1,62 @@
+// ============================================================================
+// ow_formal_share_bind.sv : binds the wait bound and routing checkers
+// ============================================================================
+
+bind ow_share_req ow_formal_wait u_formal_wait (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .mission_valid  (mission_valid),
+    .mission_refuse (mission_refuse),
+    .local_room     (local_room),
+    .seq_room       (seq_room),
+    .forward_room   (forward_room),
+    .ddr_ready      (ddr_ready),
+    .bist_grant     (bist_grant),
+    .forward_grant  (forward_grant),
+    .local_grant    (local_grant),
+    .mission_request(mission_request),
+    .last_bist      (last_bist)
+);
+
+bind ow_share ow_formal_route u_formal_route (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .port_arvalid   ({cpu.arvalid, tm.arvalid}),
+    .port_arready   ({cpu.arready, tm.arready}),
+    .port_arid      ({cpu.arid, tm.arid}),
+    .port_awvalid   ({cpu.awvalid, tm.awvalid}),
+    .port_awready   ({cpu.awready, tm.awready}),
+    .port_awid      ({cpu.awid, tm.awid}),
+    .port_rvalid    ({cpu.rvalid, tm.rvalid}),
+    .port_rready    ({cpu.rready, tm.rready}),
+    .port_rid       ({cpu.rid, tm.rid}),
+    .port_rlast     ({cpu.rlast, tm.rlast}),
+    .port_bvalid    ({cpu.bvalid, tm.bvalid}),
+    .port_bready    ({cpu.bready, tm.bready}),
+    .port_bid       ({cpu.bid, tm.bid}),
+    .bist_ar_valid  (bist.ar_valid),
+    .bist_ar_ready  (bist.ar_ready),
+    .bist_ar_id     (bist.ar_id),
+    .bist_aw_valid  (bist.aw_valid),
+    .bist_aw_ready  (bist.aw_ready),
+    .bist_aw_id     (bist.aw_id),
+    .bist_r_valid   (bist.r_valid),
+    .bist_r_id      (bist.r_id),
+    .bist_r_last    (bist.r_last),
+    .bist_b_valid   (bist.b_valid),
+    .bist_b_id      (bist.b_id),
+    .ar_grant       (ar_grant),
+    .ar_local_grant (ar_local_grant),
+    .ar_grant_id    ({ar_head[PORT_CPU].id, ar_head[PORT_TM].id}),
+    .aw_grant       (aw_grant),
+    .aw_local_grant (aw_local_grant),
+    .aw_grant_id    ({aw_head[PORT_CPU].id, aw_head[PORT_TM].id}),
+    .r_ctrl_done    (r_ctrl_done),
+    .r_ctrl_done_id (r_ctrl_done_id),
+    .r_local_done   (r_local_done),
+    .r_local_done_id(r_local_done_id),
+    .b_ctrl_done    (b_ctrl_done),
+    .b_ctrl_done_id (b_ctrl_done_id),
+    .b_local_done   (b_local_done),
+    .b_local_done_id(b_local_done_id)
+);

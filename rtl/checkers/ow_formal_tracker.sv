@@ -1,0 +1,68 @@
+// ============================================================================
+// ow_formal_tracker.sv : ID ownership of one free list
+// ============================================================================
+
+module ow_formal_tracker #(
+    parameter  int unsigned IDS     = 128,
+    localparam int unsigned ID_W    = $clog2(IDS),
+    localparam int unsigned COUNT_W = ID_W + 1
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               take,
+    input logic               available,
+    input logic [   ID_W-1:0] take_id,
+    input logic               give,
+    input logic [   ID_W-1:0] give_id,
+    input logic [COUNT_W-1:0] count
+);
+
+  // ==========================================================================
+  // Outstanding IDs
+  // ==========================================================================
+  logic               pop;
+  logic [    IDS-1:0] outstanding;
+  logic [COUNT_W-1:0] outstanding_count;
+
+  assign pop = take && available;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      if (pop) begin
+        outstanding[take_id] <= 1'b1;
+      end
+      if (give) begin
+        outstanding[give_id] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    outstanding_count = '0;
+    for (int id = 0; id < IDS; id++) begin
+      outstanding_count = outstanding_count + COUNT_W'(outstanding[id]);
+    end
+  end
+
+  // ==========================================================================
+  // Ownership
+  // ==========================================================================
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !outstanding[take_id])
+  else $error("ID %0d handed out while outstanding", take_id);
+
+  a_give_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) give |-> outstanding[give_id])
+  else $error("ID %0d returned while free", give_id);
+
+  a_give_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && give |-> take_id != give_id)
+  else $error("ID %0d returned and handed out in one cycle", give_id);
+
+  a_total :
+  assert property (@(posedge clk) disable iff (!rst_n) count + outstanding_count == COUNT_W'(IDS))
+  else $error("%0d free and %0d outstanding IDs of %0d", count, outstanding_count, IDS);
+
+endmodule

@@ -1,0 +1,83 @@
+// ============================================================================
+// ow_formal_wait.sv : mission wait bound of one request arbiter
+// ============================================================================
+
+module ow_formal_wait
+  import ow_pkg::*;
+  import ow_share_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic [PORTS-1:0] mission_valid,
+    input logic [PORTS-1:0] mission_refuse,
+    input logic [PORTS-1:0] local_room,
+    input logic [PORTS-1:0] seq_room,
+    input logic             forward_room,
+    input logic             ddr_ready,
+    input logic             bist_grant,
+    input logic [PORTS-1:0] forward_grant,
+    input logic [PORTS-1:0] local_grant,
+    input logic [PORTS-1:0] mission_request,
+    input logic             last_bist
+);
+
+  localparam int unsigned WAIT_BOUND = 12;
+
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
+  // ==========================================================================
+  // Wait counters
+  // ==========================================================================
+  // A refused head counts every cycle in which the local responder has room,
+  // a forwarded one the cycles with the controller ready and write-order
+  // room. Cycles at the per-ID outstanding limit do not count.
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    logic       grant;
+    logic       eligible;
+    logic       counted;
+    logic [3:0] wait_count;
+
+    assign grant = forward_grant[p] || local_grant[p];
+    assign eligible = seq_room[p] && (local_room[p] || !mission_refuse[p]);
+    assign counted  = seq_room[p]
+        && (mission_refuse[p] ? local_room[p] : (ddr_ready && forward_room));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !mission_valid[p] || grant) begin
+        wait_count <= '0;
+      end else if (counted && (wait_count != '1)) begin
+        wait_count <= wait_count + 1'b1;
+      end
+    end
+
+    a_wait :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen) wait_count < 4'(WAIT_BOUND))
+    else $error("port %0d head waited %0d counted cycles", p, wait_count);
+
+    // Arbiter environment of the formal proof
+    a_head_held :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+        mission_valid[p] && !grant |=> mission_valid[p])
+    else $error("port %0d head left without a grant", p);
+
+    a_eligible_held :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+        mission_valid[p] && !grant && eligible |=> eligible || $changed(
+        mission_refuse[p]
+    ))
+    else $error("port %0d head lost its room while waiting", p);
+  end
+
+  // ==========================================================================
+  // BIST alternation
+  // ==========================================================================
+  a_bist_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+      bist_grant && (mission_request != '0) |-> !last_bist)
+  else $error("BIST granted twice in a row while a mission request waits");
+
+endmodule
