@@ -20,9 +20,9 @@ COVER_GOAL   := 90
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test elab coverage model synth mutants clean
+.PHONY: ci lint lint-verilator lint-slang test elab coverage formal model synth mutants clean
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -65,6 +65,32 @@ coverage:
 
 mutants:
 	python3 dv/mutants/run.py
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+
+# The proofs run side by side. Each sby call fails on anything but PASS, and
+# the target fails if any one does. route_merge and the 32-ID tracker task do
+# not decide and are left out (formal/README.rst).
+FORMAL_RUNS := tracker:ids4,ids8,ids16 wait_arb: wait: route:
+
+formal:
+	rm -rf $(BUILD)/formal
+	mkdir -p $(BUILD)/formal
+	status=0; \
+	for run in $(FORMAL_RUNS); do \
+	  name=$${run%%:*}; tasks=$${run#*:}; \
+	  (cd formal && sby -f --prefix ../$(BUILD)/formal/$$name $$name.sby $${tasks//,/ } \
+	    > ../$(BUILD)/formal/$$name.log 2>&1; echo $$? > ../$(BUILD)/formal/$$name.rc) & \
+	done; \
+	wait; \
+	for run in $(FORMAL_RUNS); do \
+	  name=$${run%%:*}; code=$$(cat $(BUILD)/formal/$$name.rc 2>/dev/null || echo missing); \
+	  echo "formal $$name: exit $$code"; \
+	  if [ "$$code" != 0 ]; then status=1; fi; \
+	done; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Protocol models

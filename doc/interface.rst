@@ -699,7 +699,10 @@ W beat is at the port.
 
 A mission request at the head of its port is granted within 12 cycles,
 counting only cycles in which the controller's ready is high on that channel
-and, for AW, the write-order queue of 16 bursts has room. A request answered
+and, for AW, the write-order queue of 16 bursts has room. Cycles in which the
+local responder of the port and channel holds four answers not yet taken by
+the initiator, or in which the request's ID already has 63 requests
+outstanding on that channel of the port, are not counted either. A request answered
 locally with an error counts as granted when the local responder accepts it.
 
 10.4 Local error responses

@@ -28,6 +28,8 @@ feature   Mission burst fragments             Splitting mission bursts into frag
 feature   Window-change error                 Error code 9 is not produced, because no window change is detected.
 target    Online sharing                      BIST beats within 1/8 ± 1% of accepted beats in every 4,096-cycle window: not measured, the token bucket is not built.
 check     Wait bound beside an online run      START is refused in online and diagnostic mode, so the 12-cycle mission wait bound is not measured at the top level with BIST requests competing for the AR and AW grants. top_mission_wait_bound measures it with the mission ports alone and top_mission_offline_wait beside an offline run, where mission requests are refused locally. share_grant_wait_bound measures it at unit level with BIST requests competing.
+check     Firewall proof                      The window firewall is not built, so its proof is not written.
+check     Bounded and undecided proofs        The wait bound and response routing of the whole ow_share are proved to depths of 22 and 12 cycles only, at two mission and two BIST IDs. The unbounded per-ID order proof of the responders (formal/route_merge.sby) and the 32-ID free-list task do not decide and are left out of ``make formal``. The free list is proved at 4, 8 and 16 IDs, and the 64 and 128 IDs of the design are checked in simulation only.
 check     Layout and equivalence              ``make pnr`` (placement, routing, equivalence and the gate-level test) has not been run.
 weakness  Mission outstanding limit            One port can have at most 63 requests of one ID outstanding on a channel. A further request waits at the head of its port, and this wait is not one of the exceptions to the wait bound of the interface specification, section 10.3.
 weakness  Shared response channels            A mission port that holds RREADY or BREADY low stalls that response channel of the controller for every source once its output buffer is full, BIST responses included.
