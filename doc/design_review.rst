@@ -22,8 +22,8 @@ No.   Failing case                                                Severity     F
 1     up(r0,w1) then down(r1,w0) with AWREADY low while reads     high         The fence waits for every context to be free, the write     top_element_fence, issue_fence_range,
       return. The fence counted issued ops only, so the first                  data pipeline and fork to be empty and both trackers to     issue_fence_one, model ow_order and
       down step read an address before its w1 was issued.                      be empty.                                                   ow_issue_pipe
-2     Share 32/256, both ports saturating, bucket full. The       high         While a mission request waits on a channel the BIST is      share_grant_wait_bound, top_mission_wait_bound.
-      BIST took ten grants in a row and a waiting request was                  never granted twice in a row on it.                         The token bucket itself is not built.
+2     Share 32/256, both ports saturating, bucket full. The       high         While a mission request waits on a channel the BIST is      share_grant_wait_bound, top_mission_wait_bound,
+      BIST took ten grants in a row and a waiting request was                  never granted twice in a row on it.                         proof wait_arb. The token bucket is not built.
       granted in cycle 14 or 15.
 3     w0 then a looped up(r0,w1), up(r1,w0) with data keyed by    high         Data depends on the seed, the address, the background and   top_march_clean_backgrounds,
       element and iteration. Every read of a good memory                       the invert bit only.                                        top_march_clean_loops
@@ -41,8 +41,8 @@ No.   Failing case                                                Severity     F
 8     Online, both ports reading, BIST writing. No mission AW     high         Every BIST grant in online and diagnostic mode needs a      Not built. The token bucket is in the known
       ever waited, so BIST AWs were granted without tokens.                    token. Idle cycles add tokens.                              issues.
 9     Two row faults and a stuck cell. Lane masking hid the       high         Row and column storms are summarized like lane storms, a    fmap_dead_lane_row_fault, fmap_row_column_storms,
-      cell, or the rows filled the log first.                                  beat counts toward a lane storm only with at most two       top_march_fault_mix. Diagnosis scoring waits
-                                                                               failing lanes, and diagnosis is scored against the          for the classifier.
+      cell, or the rows filled the log first.                                  beat counts toward a lane storm only with at most two       top_march_fault_mix, top_diag_score_1 to 10   
+                                                                               failing lanes, and diagnosis is scored against the          (199 of 200 sets)
                                                                                injected faults.
 10    A traffic manager issuing AWs far ahead of its W beats      medium       A mission write enters AW arbitration once its first W      share_delayed_write_data, top_mission_late_w
       filled the write-order queue and held the CPU's AW.                      beat is at the port.
@@ -59,7 +59,7 @@ No.   Failing case                                                Severity     F
 14    16-beat mission reads on both ports cap the BIST at one     high         Mission bursts are split into fragments of at most four     Not built. The rule is in the architecture
       grant per mission grant, 1/17 of the beats.                              beats ahead of the arbiters.                                document and the fragments are in the known
                                                                                                                                            issues.
-15    Dozens of hammer reads in flight can be served from two     high         Every hammer read carries a fence, so the next waits for    seq_hammer_and_pause
+15    Dozens of hammer reads in flight can be served from two     high         Every hammer read carries a fence, so the next waits for    seq_hammer_and_pause, top_hammer_one_at_a_time
       row activations by a controller that favours open rows.                  the previous one to return.
 16    A block reset with a read and a write in the controller.    medium       The specification requires the controller and both          top_reset_block_mid_traffic, top_reset_block_s2
       Old read data and owed W beats meet new transactions of                  mission initiators to be reset together with the block.
