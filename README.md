@@ -88,8 +88,8 @@ The results below come from the make target named in each row.
 | First six fault classes caught under March C-, log equal to the model | all | all | `make test` (top_march_fault_classes) |
 | Random fault sets classified correctly | at least 190 of 200 | 199 of 200 | `make test` (top_diag_score_1 to 10) |
 | Longest mission wait for a grant, counted cycles | at most 12 | 10 | `make test` (share_grant_wait_bound) |
-| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +917 ps | `make synth` |
-| Cells (registers) | | 245,154 (54,024) | `make synth` |
+| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +907 ps | `make synth` |
+| Cells (registers) | | 252,378 (56,225) | `make synth` |
 | Line and branch coverage | at least 90% each | 98.7% and 97.8% | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
 
