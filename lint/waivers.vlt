@@ -25,3 +25,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_cfg_if.sv" -match "*'window_commit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_fmap_ctl_if.sv" -match "*'classify'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_fwdec_if.sv" -match "*'rank'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_fwdec_if.sv" -match "*'row'*"
+
+// Bound checkers start disarmed at time zero and arm at the first reset.
+// The initial value belongs to the verification code only, never the design.
+lint_off -rule PROCASSINIT -file "*rtl/checkers/*"

@@ -23,11 +23,16 @@ module ow_addr_chk
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // ==========================================================================
@@ -94,7 +99,7 @@ module ow_addr_chk
   end
 
   a_step_round_trip :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       step_out_valid && map_distinct |->
       decode(
       map, step_out.addr
@@ -124,7 +129,7 @@ module ow_addr_chk
   end
 
   a_ret_decoded :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       ret_in_seen |-> ret_out_valid &&
       ret_out.phys == decode(
       map_before, ret_in_before.addr
@@ -135,7 +140,7 @@ module ow_addr_chk
   else $error("decoded read return lost or changed");
 
   a_ret_out_taken :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ret_out_valid |-> ret_out_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ret_out_valid |-> ret_out_ready)
   else $error("decoded read return stalled");
 
 endmodule

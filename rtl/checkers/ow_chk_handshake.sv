@@ -15,22 +15,27 @@ module ow_chk_handshake #(
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // ==========================================================================
   // Persistency
   // ==========================================================================
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) valid && !ready |=> valid)
   else $error("valid dropped while not ready");
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) valid && !ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) valid && !ready |=> $stable(
       data
   ))
   else $error("data changed while not ready");
@@ -54,7 +59,7 @@ module ow_chk_handshake #(
     end
 
     a_stall_bound :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         valid && !ready |-> stall_cycles < STALL_W'(STALL_BOUND))
     else $error("valid stalled beyond %0d cycles", STALL_BOUND);
   end

@@ -16,11 +16,16 @@ module ow_chk_queue #(
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // The counters wrap, so the invariant is checked on their difference. An
@@ -38,7 +43,7 @@ module ow_chk_queue #(
   // rd <= wr <= rd + DEPTH
   // ==========================================================================
   a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) occupancy <= PTR_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) occupancy <= PTR_W'(DEPTH))
   else $error("queue occupancy %0d outside 0..%0d", occupancy, DEPTH);
 
   // ==========================================================================
@@ -62,7 +67,7 @@ module ow_chk_queue #(
     end
 
     a_drain_bound :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         hidden |-> hidden_cycles < WAIT_W'(DRAIN_BOUND))
     else $error("non-empty queue hid out_valid beyond %0d cycles", DRAIN_BOUND);
   end

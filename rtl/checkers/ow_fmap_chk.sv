@@ -21,11 +21,16 @@ module ow_fmap_chk
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // APB wait states allowed to a failure map read
@@ -35,13 +40,13 @@ module ow_fmap_chk
   // Result channel
   // ==========================================================================
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) in_ready)
   else $error("failure map not ready for a compare result");
 
   // The reset is sampled in the antecedent as well, because a result may be
   // presented in the last cycle of a reset and dropped.
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) rst_n && in_valid && !clear |=> busy)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) rst_n && in_valid && !clear |=> busy)
   else $error("fmap_busy low with a result in the input register");
 
   // ==========================================================================
@@ -74,27 +79,29 @@ module ow_fmap_chk
 
   // Every read, log words included
   a_ack_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       waiting |-> wait_cycles < WAIT_W'(ACK_BOUND))
   else $error("failure map read not answered within %0d wait cycles", ACK_BOUND);
 
   a_address_held :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) waiting |=> $stable(rd_addr))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) waiting |=> $stable(
+      rd_addr
+  ))
   else $error("read address changed while waiting");
 
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) rd_ack |=> !rd_ack)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) rd_ack |=> !rd_ack)
   else $error("rd_ack held for two cycles");
 
   a_ack_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) rd_ack |-> rd_req)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) rd_ack |-> rd_req)
   else $error("rd_ack without a request");
 
   // ==========================================================================
   // Write errors
   // ==========================================================================
   a_first_error :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ev_write_error |-> werr_captured)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ev_write_error |-> werr_captured)
   else $error("write error event without a capture");
 
 endmodule

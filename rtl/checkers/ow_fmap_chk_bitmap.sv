@@ -32,11 +32,16 @@ module ow_fmap_chk_bitmap #(
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // ==========================================================================
@@ -58,29 +63,29 @@ module ow_fmap_chk_bitmap #(
   end
 
   a_forward_previous :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       merge_valid && last_valid && (last_word == merge_word) |->
       (old_word & last_data) == last_data)
   else $error("update of word %0d lost the bits of the update before it", merge_word);
 
   a_bit_set :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       merge_valid |-> merged_word[merge_bit] && ((merged_word & old_word) == old_word))
   else $error("bitmap write does not keep the old word with the new bit");
 
   a_write_each_update :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ram_write == merge_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ram_write == merge_valid)
   else $error("bitmap write without an update in the merge stage");
 
   // The forwarding register covers only the word written at the last edge
   a_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       need_read |-> !(ram_write && (merge_word == ram_read_word)))
   else $error("update reads the word written in the same cycle");
 
   // The failure map never stalls, so the update queue must always have room
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || clear)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed || clear)
       queue_push |-> queue_ready)
   else $error("bitmap update queue full");
 
@@ -88,11 +93,11 @@ module ow_fmap_chk_bitmap #(
   // Register reads
   // ==========================================================================
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) !(need_read && read_grant))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) !(need_read && read_grant))
   else $error("bitmap read port taken twice");
 
   a_read_enable :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       ram_read == (need_read || read_grant))
   else $error("bitmap RAM read without a requester");
 

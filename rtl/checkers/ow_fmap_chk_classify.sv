@@ -24,11 +24,16 @@ module ow_fmap_chk_classify
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // ==========================================================================
@@ -45,12 +50,12 @@ module ow_fmap_chk_classify
   end
 
   a_pass_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       busy |-> pass_cycles <= PASS_W'(PASS_BOUND))
   else $error("classifier busy for more than %0d free cycles", PASS_BOUND);
 
   a_yield :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) read_hold |-> !read_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) read_hold |-> !read_valid)
   else $error("classifier read while a register read waits");
 
   // ==========================================================================
@@ -74,12 +79,12 @@ module ow_fmap_chk_classify
   end
 
   a_read_order :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || start)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed || start)
       read_valid |-> read_index == next_read)
   else $error("classifier read record %0d out of order", read_index);
 
   a_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || start)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed || start)
       write_valid |-> write_index == next_write)
   else $error("classifier wrote record %0d out of order", write_index);
 

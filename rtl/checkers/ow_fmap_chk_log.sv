@@ -27,33 +27,38 @@ module ow_fmap_chk_log
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // ==========================================================================
   // Count and status
   // ==========================================================================
   a_count_limit :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) log_count <= (LOG_IDX_W + 1)'(LOG_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) log_count <= (LOG_IDX_W + 1)'(LOG_DEPTH))
   else $error("log count above the log depth");
 
   a_full_status :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       log_full == (log_count == (LOG_IDX_W + 1)'(LOG_DEPTH)))
   else $error("LOG_FULL disagrees with the log count");
 
   a_full_event :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ev_log_full |-> log_full && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ev_log_full |-> log_full && $changed(
       log_count
   ))
   else $error("log full event without the 256th record");
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) !$past(
       clear
   ) && $past(
       rst_n
@@ -97,25 +102,25 @@ module ow_fmap_chk_log
 
   // Records land at consecutive indices, the newest one below the count
   a_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       write_valid |-> write_index == LOG_IDX_W'(log_count - 1'b1))
   else $error("record written out of order");
 
   a_bank_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) write_valid |-> !bank_reused)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) write_valid |-> !bank_reused)
   else $error("log bank written twice within %0d cycles", LOG_BANKS);
 
   a_single_port :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       !(write_valid && read_grant && (write_bank == read_bank)))
   else $error("log bank read and written in one cycle");
 
   a_grant_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) read_grant |-> read_request)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) read_grant |-> read_request)
   else $error("log bank read without a request");
 
   a_read_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       read_request && !read_grant |=> read_grant)
   else $error("log read waited more than one cycle for its bank");
 
@@ -123,17 +128,17 @@ module ow_fmap_chk_log
   // Classifier access
   // ==========================================================================
   a_class_write_alone :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) !(class_write && write_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) !(class_write && write_valid))
   else $error("classified record written in a cycle of a new record");
 
   a_class_read_free :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       class_read |-> !read_grant && !(write_valid && (write_bank == class_read_bank))
       && !(class_write && (class_write_bank == class_read_bank)))
   else $error("classifier read of a bank that is busy");
 
   a_register_read_free :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       read_grant |-> !(class_write && (class_write_bank == read_bank)))
   else $error("register read of a bank that the classifier writes");
 

@@ -60,9 +60,13 @@ module ow_formal_route
   localparam int unsigned CHANNELS = 2;
 
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // ==========================================================================
@@ -98,12 +102,12 @@ module ow_formal_route
     end
 
     a_read_owned :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         port_rvalid[p] |-> read_open[port_rid[p]] != '0)
     else $error("port %0d R with ID %0d it did not request", p, port_rid[p]);
 
     a_write_owned :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         port_bvalid[p] |-> write_open[port_bid[p]] != '0)
     else $error("port %0d B with ID %0d it did not request", p, port_bid[p]);
   end
@@ -137,12 +141,12 @@ module ow_formal_route
   end
 
   a_bist_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       bist_r_valid |-> bist_read_open[bist_r_id])
   else $error("BIST R with ID %0d not outstanding", bist_r_id);
 
   a_bist_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       bist_b_valid |-> (bist_b_id < BIST_ID_W'(WRITE_IDS))
       && bist_write_open[bist_b_id[WRITE_ID_W-1:0]])
   else $error("BIST B with ID %0d not outstanding", bist_b_id);
@@ -201,16 +205,16 @@ module ow_formal_route
         end
 
         a_one_completion :
-        assert property (@(posedge clk) disable iff (!rst_n || reset_seen) !(pop_ctrl && pop_local))
+        assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) !(pop_ctrl && pop_local))
         else $error("channel %0d port %0d ID %0d completed twice in a cycle", ch, p, id);
 
         a_completion_granted :
-        assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+        assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
             pop_ctrl || pop_local |-> held != '0)
         else $error("channel %0d port %0d ID %0d completed without a grant", ch, p, id);
 
         a_in_order :
-        assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+        assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
             (pop_ctrl || pop_local) && (held != '0) |-> kinds[read_ptr] == pop_local)
         else $error("channel %0d port %0d ID %0d answered out of request order", ch, p, id);
       end

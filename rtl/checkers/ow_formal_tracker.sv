@@ -17,6 +17,20 @@ module ow_formal_tracker #(
     input logic [COUNT_W-1:0] count
 );
 
+  // Reset taken at the last edge. A one-cycle synchronous reset has already
+  // risen again when the edge's assertions are evaluated, so this keeps them
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
+  logic reset_seen;
+  bit   armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Outstanding IDs
   // ==========================================================================
@@ -50,19 +64,19 @@ module ow_formal_tracker #(
   // Ownership
   // ==========================================================================
   a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !outstanding[take_id])
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) pop |-> !outstanding[take_id])
   else $error("ID %0d handed out while outstanding", take_id);
 
   a_give_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) give |-> outstanding[give_id])
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) give |-> outstanding[give_id])
   else $error("ID %0d returned while free", give_id);
 
   a_give_not_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) pop && give |-> take_id != give_id)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) pop && give |-> take_id != give_id)
   else $error("ID %0d returned and handed out in one cycle", give_id);
 
   a_total :
-  assert property (@(posedge clk) disable iff (!rst_n) count + outstanding_count == COUNT_W'(IDS))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) count + outstanding_count == COUNT_W'(IDS))
   else $error("%0d free and %0d outstanding IDs of %0d", count, outstanding_count, IDS);
 
 endmodule

@@ -24,9 +24,13 @@ module ow_formal_wait
   localparam int unsigned WAIT_BOUND = 12;
 
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // ==========================================================================
@@ -55,17 +59,17 @@ module ow_formal_wait
     end
 
     a_wait :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen) wait_count < 4'(WAIT_BOUND))
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) wait_count < 4'(WAIT_BOUND))
     else $error("port %0d head waited %0d counted cycles", p, wait_count);
 
     // Arbiter environment of the formal proof
     a_head_held :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         mission_valid[p] && !grant |=> mission_valid[p])
     else $error("port %0d head left without a grant", p);
 
     a_eligible_held :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         mission_valid[p] && !grant && eligible |=> eligible || $changed(
         mission_refuse[p]
     ))
@@ -76,7 +80,7 @@ module ow_formal_wait
   // BIST alternation
   // ==========================================================================
   a_bist_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       bist_grant && (mission_request != '0) |-> !last_bist)
   else $error("BIST granted twice in a row while a mission request waits");
 

@@ -41,11 +41,16 @@ module ow_issue_chk
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   localparam int unsigned BURST_COUNT_W = 16;
@@ -54,15 +59,15 @@ module ow_issue_chk
   // Returns never stall
   // ==========================================================================
   a_r_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) r_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) r_ready)
   else $error("r_ready low");
 
   a_b_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) b_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) b_ready)
   else $error("b_ready low");
 
   a_ret_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ret_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ret_ready)
   else $error("read return sink not ready");
 
   // ==========================================================================
@@ -147,20 +152,20 @@ module ow_issue_chk
   end
 
   a_r_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) r_valid |-> read_out[r_id])
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) r_valid |-> read_out[r_id])
   else $error("R with read ID %0d not outstanding", r_id);
 
   a_b_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       b_valid |-> (b_id < BIST_ID_W'(WRITE_IDS)) && write_out[b_id[WRITE_ID_W-1:0]])
   else $error("B with write ID %0d not outstanding", b_id);
 
   a_ar_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ar_valid |-> !read_out[ar_id])
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ar_valid |-> !read_out[ar_id])
   else $error("AR reuses outstanding read ID %0d", ar_id);
 
   a_aw_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       aw_valid |-> (aw_id < BIST_ID_W'(WRITE_IDS)) && !write_out[aw_id[WRITE_ID_W-1:0]])
   else $error("AW reuses outstanding write ID %0d", aw_id);
 
@@ -187,7 +192,7 @@ module ow_issue_chk
   assign aw_lead = aw_count - w_count;
 
   a_aw_w_lead :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       (aw_lead == '0) || (aw_lead == BURST_COUNT_W'(1)) || (aw_lead == '1))
   else $error("AW and W counts apart by more than one burst");
 
@@ -195,11 +200,11 @@ module ow_issue_chk
   // Halt and idle
   // ==========================================================================
   a_halt_no_pick :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) halt |-> !ar_pick && !aw_pick)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) halt |-> !ar_pick && !aw_pick)
   else $error("pick while halted");
 
   a_idle_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       issue_idle |-> (read_out == '0) && (write_out == '0) && (aw_count == w_count)
       && !ar_valid && !aw_valid && !w_valid)
   else $error("issue_idle with requests or responses outstanding");
@@ -208,15 +213,15 @@ module ow_issue_chk
   // Cover points
   // ==========================================================================
   c_fence_wait :
-  cover property (@(posedge clk) disable iff (!rst_n || reset_seen) head_valid && fence_wait);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) head_valid && fence_wait);
 
   c_row_wait :
-  cover property (@(posedge clk) disable iff (!rst_n || reset_seen) head_valid && row_wait && !fence_wait);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) head_valid && row_wait && !fence_wait);
 
   c_both_picks :
-  cover property (@(posedge clk) disable iff (!rst_n || reset_seen) ar_pick && aw_pick);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ar_pick && aw_pick);
 
   c_halt_with_w_owed :
-  cover property (@(posedge clk) disable iff (!rst_n || reset_seen) halt && (aw_lead == BURST_COUNT_W'(1)));
+  cover property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) halt && (aw_lead == BURST_COUNT_W'(1)));
 
 endmodule

@@ -20,27 +20,32 @@ module ow_issue_chk_ids #(
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // ==========================================================================
   // Occupancy
   // ==========================================================================
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) count <= COUNT_W'(IDS))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) count <= COUNT_W'(IDS))
   else $error("free list holds %0d IDs of %0d", count, IDS);
 
   // The ring is full exactly when the pointers meet with the count at IDS
   a_ring_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ID_W'(tail - head) == ID_W'(count))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ID_W'(tail - head) == ID_W'(count))
   else $error("free list pointers disagree with the count");
 
   a_flags :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       (available == (count != '0)) && (full == (count == COUNT_W'(IDS))))
   else $error("free list flags disagree with the count");
 
@@ -48,10 +53,10 @@ module ow_issue_chk_ids #(
   // Returns
   // ==========================================================================
   a_no_give_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) give |-> !full)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) give |-> !full)
   else $error("ID returned to a full free list");
 
   c_empty :
-  cover property (@(posedge clk) disable iff (!rst_n || reset_seen) take && !available);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) take && !available);
 
 endmodule

@@ -13,24 +13,28 @@ module ow_issue_chk_returns (
     input logic b_id_in_range
 );
 
-  // Reset taken at the last edge
+  // Reset taken at the last edge, checks off until the first reset
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   a_ar_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       ar_stage_valid |-> ar_queue_in_ready)
   else $error("AR queue overflow");
 
   a_single_beat_read :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) r_valid |-> r_last)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) r_valid |-> r_last)
   else $error("R beat without RLAST");
 
   a_write_id_range :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) b_valid |-> b_id_in_range)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) b_valid |-> b_id_in_range)
   else $error("B with a write ID above the write free list");
 
 endmodule

@@ -10,19 +10,23 @@ module ow_issue_chk_wdata (
     input logic slices_in_step
 );
 
-  // Reset taken at the last edge
+  // Reset taken at the last edge, checks off until the first reset
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) gen_valid |-> queue_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) gen_valid |-> queue_in_ready)
   else $error("write data queue overflow");
 
   a_slices_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) slices_in_step)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) slices_in_step)
   else $error("write queue slices out of step");
 
 endmodule

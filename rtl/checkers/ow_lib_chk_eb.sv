@@ -17,11 +17,16 @@ module ow_lib_chk_eb #(
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   localparam int unsigned SLOTS = 2;
@@ -81,12 +86,12 @@ module ow_lib_chk_eb #(
   );
 
   a_valid_when_held :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) (wr_count != rd_count) |-> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) (wr_count != rd_count) |-> out_valid)
   else $error("elastic buffer holds a token without out_valid");
 
   // A free slot is always offered once the output drains
   a_ready_when_drained :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) (wr_count == rd_count) |-> in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) (wr_count == rd_count) |-> in_ready)
   else $error("empty elastic buffer not ready");
 
 endmodule

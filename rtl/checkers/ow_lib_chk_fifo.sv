@@ -20,11 +20,16 @@ module ow_lib_chk_fifo #(
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   localparam int unsigned PTR_W = COUNT_W + 1;
@@ -89,15 +94,15 @@ module ow_lib_chk_fifo #(
   // Count and flags
   // ==========================================================================
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) PTR_W'(count) == occupancy)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) PTR_W'(count) == occupancy)
   else $error("count %0d, occupancy %0d", count, occupancy);
 
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) in_ready == (count != COUNT_W'(DEPTH)))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) in_ready == (count != COUNT_W'(DEPTH)))
   else $error("in_ready disagrees with count");
 
   a_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) out_valid == (count != '0))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) out_valid == (count != '0))
   else $error("out_valid disagrees with count");
 
 endmodule

@@ -15,11 +15,16 @@ module ow_lib_chk_fork #(
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   ow_chk_handshake #(
@@ -39,17 +44,17 @@ module ow_lib_chk_fork #(
   // A branch that took the token shows no valid again until the input moves on
   for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
     a_once :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         out_valid[branch] && out_ready[branch] && !in_ready |=> !out_valid[branch])
     else $error("branch %0d offered one token twice", branch);
 
     a_valid_implies_input :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen) out_valid[branch] |-> in_valid)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) out_valid[branch] |-> in_valid)
     else $error("branch %0d valid without an input token", branch);
   end
 
   a_complete :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       in_valid && in_ready |-> &(~out_valid | out_ready))
   else $error("input accepted while a branch still waits");
 

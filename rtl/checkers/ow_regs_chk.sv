@@ -52,11 +52,16 @@ module ow_regs_chk
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // Longest failure map read wait allowed to the failure map
@@ -205,34 +210,34 @@ module ow_regs_chk
   // A local register completes in its first access cycle when its setup
   // phase was out of reset
   a_no_wait_local :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       psel && penable && setup_before && (pwrite || !fmap_access) |-> pready)
   else $error("wait state on a local register at 0x%h", paddr);
 
   a_fmap_write_refused :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       pready && pwrite && fmap_access |-> pslverr)
   else $error("write to the failure map set at 0x%h accepted", paddr);
 
   a_start_refused :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       pready && pwrite && start_access &&
       (seq_busy || soft_reset_busy || seq_state == RUN_FATAL || mode != MODE_OFFLINE) |->
       pslverr)
   else $error("START accepted while busy, fatal or not offline");
 
   a_classify_refused :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       pready && pwrite && classify_access && (seq_busy || classify_busy) |-> pslverr)
   else $error("CLASSIFY accepted while busy or classifying");
 
   a_map_refused :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       pready && pwrite && map_access && window_valid |-> pslverr)
   else $error("MAP written while a window is active");
 
   a_refused_no_effect :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       refused_before && !reset_before |->
       locked == locked_before && !start && !abort && !soft_reset && !classify && !window_commit)
   else $error("a refused access had an effect");
@@ -241,17 +246,17 @@ module ow_regs_chk
   // Locked configuration and START
   // ==========================================================================
   a_locked_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       busy_before && !reset_before |-> locked == locked_before)
   else $error("locked configuration changed while busy");
 
   a_map_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       window_before && !reset_before |-> locked.map == locked_before.map)
   else $error("map changed while a window was active");
 
   a_start_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       start |-> start_allowed_before && map_legal_before)
   else $error("START pulse while busy, fatal, not offline or with an illegal map");
 
@@ -261,7 +266,7 @@ module ow_regs_chk
   // Events of the interrupt table taken from the unit ports, MAP_ERROR left
   // out because it is the register block's own
   a_irq_set :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       !reset_before |-> (irq_status & irq_events_before) == irq_events_before)
   else $error("interrupt event did not set its status bit");
 
@@ -269,24 +274,24 @@ module ow_regs_chk
   // Command pulses
   // ==========================================================================
   a_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) start |=> !start)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) start |=> !start)
   else $error("start longer than one cycle");
 
   a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) abort |=> !abort)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) abort |=> !abort)
   else $error("abort longer than one cycle");
 
   a_classify_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) classify |=> !classify)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) classify |=> !classify)
   else $error("classify longer than one cycle");
 
   a_commit_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) window_commit |=> !window_commit)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) window_commit |=> !window_commit)
   else $error("window_commit longer than one cycle");
 
   // Active windows move only with the commit pulse
   a_windows_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) !window_commit |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) !window_commit |=> $stable(
       windows
   ) || window_commit)
   else $error("active windows changed without a commit");
@@ -307,7 +312,7 @@ module ow_regs_chk
 
   // A request is raised only for a read in the set, with its own address
   a_fmap_request :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       fmap_rd_req |-> psel && penable && !pwrite && fmap_access && fmap_rd_addr == paddr)
   else $error("failure map request without a matching read");
 

@@ -31,11 +31,16 @@ module ow_seq_chk
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // ==========================================================================
@@ -91,18 +96,18 @@ module ow_seq_chk
   assign step_new = step_valid && !step_waited;
 
   a_step_only_active :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) step_new |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) step_new |-> $past(
       state
   ) == RUN_ACTIVE)
   else $error("step presented outside an active run");
 
   a_step_ops :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       step_valid |-> step.op_count != '0 && step.op_count <= 3'(MAX_OPS))
   else $error("step op count out of range");
 
   a_hammer_step :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       step_valid && step.background == BG_NONE |->
       step.fence && step.op_count == 3'd1 && !step.ops[0].write && step.phys.col == '0)
   else $error("malformed hammer step");
@@ -174,14 +179,14 @@ module ow_seq_chk
       (step.phys.row == taken_hammer.row_a || step.phys.row == taken_hammer.row_b);
 
   a_step_instruction :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       step_valid && taken_valid |->
       step.element == taken.index && step.iteration == taken.iteration &&
       taken.kind inside {PASS_ELEMENT, PASS_HAMMER})
   else $error("step index or iteration differs from its pass");
 
   a_step_element :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       step_valid && taken_valid && taken.kind == PASS_ELEMENT |->
       step.op_count == taken_element.op_count && step.ops == expected_ops &&
       step.background == expected_background &&
@@ -189,7 +194,7 @@ module ow_seq_chk
   else $error("element step differs from its instruction");
 
   a_step_hammer :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       step_valid && taken_valid && taken.kind == PASS_HAMMER |->
       step.background == BG_NONE && on_hammer_rows)
   else $error("hammer step off its rows");
@@ -235,7 +240,7 @@ module ow_seq_chk
   end
 
   a_pass_fence :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       step_valid && any_step && step_new_pass && (pass_wrote || step_writes) |-> step.fence)
   else $error("first step of a pass after writes without fence");
 
@@ -272,53 +277,53 @@ module ow_seq_chk
   assign moved = state != state_before && !reset_before;
 
   a_state_move :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       moved |-> state == RUN_FATAL || legal_move(
       state_before, state
   ))
   else $error("state moved from %0d to %0d", state_before, state);
 
   a_state_start :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       moved && state == RUN_WAIT_DRAIN |-> start_before)
   else $error("run started without START");
 
   a_state_abort :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       moved && state == RUN_ABORTING |-> abort_before)
   else $error("aborting without ABORT");
 
   a_state_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       moved && state == RUN_FATAL |-> fatal_before)
   else $error("fatal without a fatal error");
 
   a_ev_done :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       ev_done |-> state inside {RUN_DONE, RUN_ABORTED} && $changed(
       state
   ))
   else $error("done event without entering done or aborted");
 
   a_ev_prog_error :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       ev_prog_error |-> state == RUN_PROG_ERROR && $changed(
       state
   ))
   else $error("program error event without entering program error");
 
   a_ev_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ev_fatal |-> state == RUN_FATAL && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ev_fatal |-> state == RUN_FATAL && $changed(
       state
   ))
   else $error("fatal event without entering fatal");
 
   a_fatal_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) state == RUN_FATAL |=> state == RUN_FATAL)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) state == RUN_FATAL |=> state == RUN_FATAL)
   else $error("left the fatal state without a reset");
 
   a_abort_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       abort && !start && !fatal && state inside {RUN_IDLE, RUN_DONE, RUN_ABORTED, RUN_PROG_ERROR} |=>
       $stable(
       state
@@ -342,7 +347,7 @@ module ow_seq_chk
   end
 
   a_config_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       busy_before && !reset_before |->
       mode == mode_before && diag_index == diag_index_before &&
       geometry == geometry_before && ranges == ranges_before)

@@ -78,11 +78,16 @@ module ow_share_chk
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
-  // off in that cycle too.
+  // off in that cycle too. The checks stay off until the first reset, because
+  // a simulator may start from a random state with reset released.
   logic reset_seen;
+  bit   armed = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
   end
 
   // Counted cycles a waiting head may see before its grant
@@ -147,31 +152,31 @@ module ow_share_chk
 
     // First W beats ahead of their AW stay inside the two-slot W stage
     a_credit_bound :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen) w_credit[p] <= CREDIT_W'(2))
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) w_credit[p] <= CREDIT_W'(2))
     else $error("port %0d W credit %0d", p, w_credit[p]);
 
     a_dispose_room :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         aw_present[p] && (w_credit[p] != '0) |-> 32'(dispose_count[p]) < DISPOSE_DEPTH)
     else $error("port %0d disposition queue full", p);
 
     // Controller responses only for forwarded IDs
     a_r_forwarded :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         r_ctrl_done[p] |-> ar_forwarded[p][r_ctrl_done_id[p]])
     else $error("port %0d R completion without forwarded read", p);
 
     a_b_forwarded :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         b_ctrl_done[p] |-> aw_forwarded[p][b_ctrl_done_id[p]])
     else $error("port %0d B completion without forwarded write", p);
 
     a_ar_room :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ar_grant[p] |-> ar_seq_room[p])
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ar_grant[p] |-> ar_seq_room[p])
     else $error("port %0d AR granted at the outstanding limit", p);
 
     a_aw_room :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen) aw_grant[p] |-> aw_seq_room[p])
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) aw_grant[p] |-> aw_seq_room[p])
     else $error("port %0d AW granted at the outstanding limit", p);
 
     // ========================================================================
@@ -201,11 +206,11 @@ module ow_share_chk
     end
 
     a_ar_wait :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen) ar_wait < 5'(WAIT_BOUND))
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ar_wait < 5'(WAIT_BOUND))
     else $error("port %0d AR waited %0d counted cycles", p, ar_wait);
 
     a_aw_wait :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen) aw_wait < 5'(WAIT_BOUND))
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) aw_wait < 5'(WAIT_BOUND))
     else $error("port %0d AW waited %0d counted cycles", p, aw_wait);
   end
 
@@ -213,40 +218,40 @@ module ow_share_chk
   // BIST
   // ==========================================================================
   a_bist_r_taken :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) bist_r_valid |-> bist_r_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) bist_r_valid |-> bist_r_ready)
   else $error("BIST R beat not taken");
 
   a_bist_b_taken :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) bist_b_valid |-> bist_b_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) bist_b_valid |-> bist_b_ready)
   else $error("BIST B beat not taken");
 
   a_bist_read_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       bist_ar_grant |-> !bist_read_outstanding[bist_ar_id])
   else $error("BIST read ID %0d issued twice", bist_ar_id);
 
   a_bist_write_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       bist_aw_grant |-> (bist_aw_id < BIST_ID_W'(WRITE_IDS))
       && !bist_write_outstanding[bist_aw_id[WRITE_ID_W-1:0]])
   else $error("BIST write ID %0d out of range or issued twice", bist_aw_id);
 
   a_ar_bist_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       bist_ar_grant && (ar_request != '0) |-> !ar_last_bist)
   else $error("BIST granted twice in a row on AR while a mission waits");
 
   a_aw_bist_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       bist_aw_grant && (aw_request != '0) |-> !aw_last_bist)
   else $error("BIST granted twice in a row on AW while a mission waits");
 
   a_worder_depth :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) 32'(worder_count) <= WORDER_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) 32'(worder_count) <= WORDER_DEPTH)
   else $error("write-order queue over depth");
 
   a_bist_data_depth :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen) 32'(bist_data_count) <= BIST_W_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) 32'(bist_data_count) <= BIST_W_DEPTH)
   else $error("BIST write data queue over depth");
 
 endmodule
