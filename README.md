@@ -90,7 +90,7 @@ The results below come from the make target named in each row.
 | Longest mission wait for a grant, counted cycles | at most 12 | 10 | `make test` (share_grant_wait_bound) |
 | Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +907 ps | `make synth` |
 | Cells (registers) | | 252,378 (56,225) | `make synth` |
-| Line and branch coverage | at least 90% each | 98.7% and 97.8% | `make coverage` |
+| Line and branch coverage | at least 90% each | 98.7% and 98.1% | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
 
 The read-then-write rate with the column fastest is one step per read and
