@@ -199,7 +199,7 @@ hold one fault of each of the six diagnosed classes.
 4.1 Test list
 -------------
 
-The tests are registered in ``dv/lists/verif-bist.tests`` and are listed in
+The tests are registered in ``dv/lists/top-bist.tests`` and are listed in
 the table below. Unless stated, the controller stalls each ready and valid
 with a chance of 0.2 to 0.35, draws read latency from 4 to 60 cycles and
 write latency from 2 to 50 cycles, and every run is checked by all the

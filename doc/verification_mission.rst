@@ -128,7 +128,7 @@ held only to the checks of section 2.1.
 3 Tests
 =======
 
-Each test is one line of ``dv/lists/verif-mission.tests`` and runs on fixed
+Each test is one line of ``dv/lists/top-mission.tests`` and runs on fixed
 seeds. The seed of a line moves every random stream of a mission or reset
 test. The random traffic test is listed again with seeds 2 and 3, and the
 same-ID and block reset tests with seed 2 (suffix ``_s2`` or ``_s3``). The
@@ -254,7 +254,7 @@ request answered, and the controller memory equal to the reference bytes.
 4 Results
 =========
 
-The results below come from the lines of ``dv/lists/verif-mission.tests``,
+The results below come from the lines of ``dv/lists/top-mission.tests``,
 which ``make test`` runs on the simulator, with seed 1. The longest counted
 waits of top_mission_wait_bound and top_mission_offline_wait are listed in the
 table below, in cycles, over both ports and both channels. A refused request
