@@ -229,36 +229,81 @@ BIST IDs issued before the soft reset are consumed and dropped, and the BIST
 port stays not ready until none is outstanding, so new IDs never meet old
 ones.
 
-5 Rules settled for later features
-==================================
+5 Online and diagnostic modes
+=============================
 
-The rules in the table below were settled in this specification for features
-whose RTL is not yet built (see the known issues). They bind the design when
-it is built.
+5.1 Fragments
+-------------
 
-==============================  ============================================
-Feature                         Rule
-==============================  ============================================
-Token bucket idle refill        A cycle with no data beat on R or W adds a
-                                whole token only when no mission request
-                                waits at either port. A DDR4-2400 channel
-                                leaves at least 256 idle cycles in 4,096 at
-                                320 MHz, which would otherwise lift a 1/8
-                                share to about 19%.
-Long mission bursts             Mission bursts are split into fragments of
-                                at most four beats ahead of the arbiters and
-                                their responses merged, so one BIST grant per
-                                fragment reaches the 1/8 share within the
-                                wait bound. Without it, 16-beat mission reads
-                                cap the BIST at 1/17 of the beats.
-Hammer reads                    Each hammer read carries a fence, so it waits
-                                for the previous one to return and the
-                                controller cannot merge them into one row
-                                activation.
-Window drain                    Per-ID outstanding counts are copied at a
-                                commit and counted down, and a second commit
-                                waits for a drain in progress.
-==============================  ============================================
+Each mission port cuts its AR and AW heads into fragments of at most four
+beats, so one BIST grant per fragment reaches the 1/8 share within the wait
+bound. Without fragments, 16-beat mission reads cap the BIST at 1/17 of the
+beats. The fragment head is a register in front of the arbiters, and the next
+fragment's address changes only in bits below 12, so a long burst gives one
+fragment a cycle. A write's W credit counts beats that entered the port
+against beats claimed by granted fragments, so a fragment becomes eligible
+once its first W beat is in the port, whatever the burst type. Each granted
+AW fragment pushes its beat count into the port's disposition queue, which
+marks ``wlast`` for the controller and pops the write-order queue.
+
+The per-ID tracker of each port and channel keeps one bit per outstanding
+fragment, indexed by the ID's issue count, that marks the last fragment of its
+burst. The merge reads it at the ID's completion count, so controller beats
+of other fragments lose ``rlast`` and their B responses are absorbed into a
+per-ID worst-response register. Locally answered fragments carry the same
+bit in their responder slot. The per-ID counts therefore count fragments.
+
+5.2 Windows, drain and hold
+---------------------------
+
+ow_regs keeps the shadow, pending and active sets. A commit copies the shadow
+into the pending set at its write, so later shadow writes never reach it, and
+the pending set becomes active when ow_share reports no drain and no hold on a
+changed window. Activation is one register load and a one-cycle commit pulse
+with the mask of changed windows.
+
+ow_share keeps a copy of the previous set. At the commit pulse it moves the
+old version of each changed window into a held slot, copies the per-ID
+forward counts of both ports and channels into drain counts, and marks the
+new windows draining. A drain count decrements on each controller completion
+of its ID, and because responses of one ID return in order, the first
+completions are exactly the fragments forwarded before the commit. This drains
+a superset of the fragments to the window, since forwarded addresses are not
+kept. A held slot is released when no BIST ID is outstanding and ow_issue is
+idle.
+
+The firewall decodes rank and row of each mission head through the map as
+the head is loaded, and compares them with the closed windows at the grant.
+The BIST check compares each BIST request with the active windows that are
+not draining and the held windows. The allowed set only gains members at a
+commit and loses a held window only when the BIST has nothing in flight, so a
+BIST check made one cycle ahead of the grant stays valid at the grant.
+
+ow_seq keeps a mask of the windows in use, set when an element or hammer
+whose range lies in a window starts, and cleared at a fenced pass boundary
+and at the end of the run. A commit pulse whose changed mask meets it stops
+the run with the window-change error. ow_seq starts no element or hammer
+while a drain is in progress.
+
+5.3 Token bucket
+----------------
+
+The bucket is a 12-bit register with eight fraction bits. It gains SHARE/256
+for each data beat on W and R at the controller port, or one whole token in
+a cycle with no data beat while no mission head waits, and loses one token per
+BIST grant. A head waits whenever it is valid and held by arbitration or by
+the controller side. Counting a head held by a full controller stage as not
+waiting would let idle refills push a 1/8 share to about 17.5% when the
+controller stalls AR and R at random. A DDR4-2400 channel leaves at least 256
+idle cycles in 4,096 at 320 MHz, which would otherwise lift a 1/8 share to
+about 19%. The bucket and the grant are registered apart, so the grant
+compares the registered level against one or two tokens.
+
+5.4 Hammer reads
+----------------
+
+Each hammer read carries a fence, so it waits for the previous one to return
+and the controller cannot merge them into one row activation.
 
 6 Protocol models
 =================

@@ -137,10 +137,13 @@ cases below.
 - The write is to a register marked *locked* while ``STATUS.BUSY`` is set.
 - The write sets ``CTRL.START`` while ``STATUS.BUSY`` or
   ``STATUS.SRST_BUSY`` is set, or while STATE is fatal.
-- The write sets ``CTRL.START`` while MODE is online or diagnostic. Runs in
-  these modes need the window firewall, which this build does not contain.
-- The write is to MAP while a window of the active set is valid, because the
-  firewall decodes mission addresses with the map.
+- The write is to MAP while a window is valid in the active or the pending
+  set, or while a window is held closed (section 7.5), because the firewall
+  decodes mission addresses with the map.
+- The write is to MODE while ``STATUS.SRST_BUSY`` is set or while any BIST
+  request is outstanding at the controller.
+- The write is to WINDOW_COMMIT while the shadow set has a valid window and
+  the map check of section 5.2 fails. IRQ MAP_ERROR is raised as well.
 - The write sets ``MODE`` to 3 or a port weight to 0 or above 4.
 - The write sets ``CTRL.CLASSIFY`` while ``STATUS.BUSY`` or
   ``STATUS.CLASSIFY_BUSY`` is set.
@@ -193,8 +196,8 @@ Offset  Name                    Access  Reset       Fields
 0x0D8   WERR_ADDR_HI            RO      0           [7:0] address [39:32]
 0x0DC   WERR_INFO               RO      0           [6:0] BIST ID, [9:8] BRESP, [31] valid
 0x0E0   STRAY_COUNT             RO      0           responses dropped as stray
-0x0E4   VIOL_COUNT              RO      0           mission requests refused in a window
-0x0E8   VIOL_ADDR_LO            RO      0           first refused address [31:0]
+0x0E4   VIOL_COUNT              RO      0           mission fragments refused in a window
+0x0E8   VIOL_ADDR_LO            RO      0           refused address [31:0], section 7.5
 0x0EC   VIOL_ADDR_HI            RO      0           [7:0] address [39:32]
 0x0F0   BITMAP_OVF              RO      0           fails outside the bitmap window
 0x0F4   READ_COUNT              RO      0           BIST reads returned
@@ -205,7 +208,7 @@ Offset  Name                    Access  Reset       Fields
 0x108   WINDOW\ *w*\ _LAST      RW      0           [16:0] last row
 0x140   WINDOW_COMMIT           WO      0           any write commits the shadow windows
 0x144   WINDOW_STATUS           RO      0           [3:0] active valid bits, [7:4] windows held
-                                                    closed, [8] drain busy
+                                                    closed, [8] drain busy, [9] commit pending
 0x200   DQ_COUNT\ *d*           RO      0           *d* = 0..71 at 0x200 + 4 *d*, [15:0]
 0x400   COL_COUNT\ *c*          RO      0           *c* = 0..127 at 0x400 + 4 *c*, [15:0]
 0x600   ROW_KEY\ *e*            RO      0           *e* = 0..15 at 0x600 + 8 *e*, [22:0] row key, [31]
@@ -219,8 +222,6 @@ Offset  Name                    Access  Reset       Fields
 ======  ======================  ======  ==========  ==================================================
 
 Every counter register is 32 bits and saturates unless its width is given.
-The window, bitmap and classification registers exist in the map. Their
-function is listed in the known issues where it is not yet built.
 
 4.3 Failure map address set
 ---------------------------
@@ -271,7 +272,8 @@ Code  Name               Cause
 7     STRAY              response with an unused source or an ID that is not
                          outstanding
 8     OUTSIDE            BIST request outside the closed windows
-9     WINDOW_CHANGE      a commit changed or removed a window in use
+9     WINDOW_CHANGE      a commit changed or removed a window in use,
+                         section 7.5
 ====  =================  =======================================================
 
 4.5 Interrupts
@@ -287,8 +289,8 @@ Bit   Name              Event
 1     PROG_ERROR        STATE enters program error
 2     FATAL             STATE enters fatal
 3     LOG_FULL          the 256th record is written
-4     VIOLATION         a mission request is refused inside a window
-5     MAP_ERROR         start refused by the map check
+4     VIOLATION         a mission fragment is refused inside a window
+5     MAP_ERROR         start or window commit refused by the map check
 6     BITMAP_OVF        the first fail outside the bitmap window
 7     WRITE_ERROR       the first BIST write error response of a run
 ====  ================  =========================================================
@@ -421,7 +423,12 @@ DONE only.
 -------------------
 
 In diagnostic mode START runs the ELEMENT at index DIAG again and again until
-ABORT. The iteration number counts the repeats modulo 2048.
+ABORT. The iteration number counts the repeats modulo 2048. The instruction at
+DIAG must be an ELEMENT whose range lies inside one active window (codes 1
+and 5), and it is checked again at every repeat. Each repeat is a pass of
+section 10.1, so repeats of an element with a write are fenced and repeats of
+a read-only element are not. ABORT, the soft reset and fatal errors act as in
+the other modes.
 
 7 Run control
 =============
@@ -430,7 +437,8 @@ ABORT. The iteration number counts the repeats modulo 2048.
 ---------
 
 MODE selects the behaviour listed in the table below. It can be changed only
-while the BIST is not busy.
+while the BIST is not busy, no soft reset is in progress and no BIST request
+is outstanding at the controller.
 
 ===========  ===========================================  ======================
 Mode         BIST                                         Mission requests
@@ -450,7 +458,9 @@ nothing else. An accepted START clears the failure log, every failure-map
 counter, the write error capture and the storm state. A STATUS read that
 follows the START write already shows BUSY, and STATE shows waiting or running
 from the second cycle after the write. In offline mode STATE is
-1 until no mission transaction is outstanding and then 2. The run ends at END
+1 until no mission transaction is outstanding and then 2. In online and
+diagnostic mode STATE is 1 while a window drain is in progress (section 7.5)
+and then 2. The run ends at END
 once every op has its response and every compare is logged, with STATE done.
 
 ABORT stops new steps and drops ops not yet issued. Every write whose AW was
@@ -478,6 +488,70 @@ arrive afterwards are consumed and dropped without being counted as stray.
 STATUS.SRST_BUSY is set in the STATUS read that follows the write and stays
 set, and START is refused, until no BIST ID is outstanding. Mission traffic is not affected. A controller that never answers
 leaves SRST_BUSY set until the block reset.
+
+7.5 Quarantine windows
+----------------------
+
+A window is a valid bit, a rank and a first and last row. It covers every
+bank group, bank and column of those rows. Software writes the four shadow
+windows (WINDOW\ *w*\ _CTRL, _FIRST and _LAST, which read back the shadow)
+and commits them with a write to WINDOW_COMMIT. The commit takes the shadow set
+as it stands at that write. All four windows of a committed set become active
+on one clock edge.
+
+A committed set becomes active in the cycle after the commit write, unless a
+drain is in progress or a window that the set changes is still held closed.
+It then waits as the pending set (WINDOW_STATUS.PENDING) and becomes active in
+the first cycle in which neither holds. Shadow writes after the commit never
+reach it. A further commit while a set is pending replaces the pending set.
+
+A window *w* changes when the set becomes active if it was valid in the old
+active set and its valid bit, rank, first row or last row differs in the new
+one. It is new if it is valid in the new set and was not valid, or changed.
+The rules below follow from a set becoming active.
+
+1. **Drain.** When the set has a new window, a drain starts. It lasts until
+   every mission fragment (section 10.5) forwarded to the controller before
+   the set became active has its response back from the controller, its last
+   R beat or its B. WINDOW_STATUS.DRAIN and STATUS.DRAIN_BUSY are set
+   meanwhile. The BIST issues nothing into a new window while it drains: the
+   sequencer starts no element or hammer while a drain is in progress.
+2. **Hold.** The old version of a changed window is held closed until no
+   BIST request is outstanding at the controller and the BIST engine holds
+   no op waiting to issue, whatever STATE is. A held window refuses mission
+   requests and admits BIST requests like an active window.
+   WINDOW_STATUS[7:4] shows the held windows.
+3. **Window change.** A window is in use from the start of an element or
+   hammer whose range lies in it until the next fenced pass boundary, ABORT
+   or the end of the run. If a window in use changes while STATE is running
+   or waiting, the run stops as after a program error (section 6.5) with
+   ERROR 9 WINDOW_CHANGE and ERROR_INDEX the running instruction. Its ops
+   already issued complete inside the held old window.
+
+The closed windows are the valid windows of the active set and the held
+windows. In online and diagnostic mode the firewall checks every mission
+fragment at its grant. It decodes the fragment's start address through MAP
+and refuses the fragment when its rank equals a closed window's rank and its
+row lies from that window's first to its last row. A refused fragment is
+answered with DECERR (section 10.4) and is not forwarded. VIOL_COUNT
+increments, IRQ VIOLATION is set, and VIOL_ADDR takes the fragment's address
+when IRQ_STATUS.VIOLATION was clear before. A burst never crosses 4 KB and
+the map check keeps rank and row selects at or above AXI bit 12, so every
+beat of a fragment lies in the decoded row.
+
+In online and diagnostic mode every BIST request is checked against the BIST
+set, which is the active windows that are not draining plus the held
+windows. A BIST request outside it is not forwarded and is a fatal error
+with ERROR 8 OUTSIDE (section 7.3). No response is returned for it, because
+only a soft reset or a block reset leaves the fatal state and both clear the
+engine.
+
+In offline mode every mission fragment is refused with SLVERR, is not counted
+as a violation, and the BIST is not checked against the windows. The windows
+still commit, drain and hold as above.
+
+The block reset clears the shadow, pending and active sets and every hold.
+The soft reset clears none of them.
 
 8 Data and compare
 ==================
@@ -697,19 +771,74 @@ mission request waits on a channel the BIST is never granted twice in a row
 on that channel. A mission write takes part in AW arbitration once its first
 W beat is at the port.
 
-A mission request at the head of its port is granted within 12 cycles,
+A mission fragment at the head of its port is granted within 12 cycles,
 counting only cycles in which the controller's ready is high on that channel
-and, for AW, the write-order queue of 16 bursts has room. Cycles in which the
-local responder of the port and channel holds four answers not yet taken by
-the initiator, or in which the request's ID already has 63 requests
-outstanding on that channel of the port, are not counted either. A request answered
-locally with an error counts as granted when the local responder accepts it.
+and, for AW, the write-order queue of 16 fragments has room. Cycles in which
+the local responder of the port and channel holds four answers not yet taken
+by the initiator, or in which the fragment's ID already has 63 fragments
+outstanding on that channel of the port, are not counted either. A fragment
+answered locally with an error counts as granted when the local responder
+accepts it. The bound holds in every mode, with the BIST at any share and
+any bucket level.
 
 10.4 Local error responses
 --------------------------
 
-A refused mission request is answered by the block with SLVERR in offline
-mode or DECERR inside a window, as one B, or as ``len``\ +1 R beats with
-``rlast`` on the last. The answer takes its place among the responses of its
-port and ID in request order. The local R beats may be interleaved with
-controller read beats of other IDs at any beat boundary.
+A refused mission fragment is answered by the block with SLVERR in offline
+mode or DECERR inside a window, with zero read data. The answer takes its
+place among the responses of its port and ID in request order. The local R
+beats may be interleaved with controller read beats of other IDs at any beat
+boundary.
+
+10.5 Mission burst fragments
+----------------------------
+
+An INCR mission burst of more than four beats with ``lock`` clear is sent to
+the controller as fragments of four beats, the last of one to four. Fragment
+*k* carries beats 4\ *k* to 4\ *k*\ +3 of the burst. Its address is the
+burst's address for *k* = 0 and otherwise the burst's address aligned down to
+the beat size plus 4\ *k* times the beat size. Its ``len`` is its beat count
+minus one, and every other field is the burst's. FIXED and WRAP bursts,
+locked bursts and INCR bursts of at most four beats are sent whole as one
+fragment.
+
+Each fragment has its own grant, and requests of the other port or the BIST
+may be granted between the fragments of one burst. The fragments of a burst
+are granted in order, and the next burst of the port and channel starts after
+the last fragment of the one before. The W beats of a fragment go to the
+controller with ``wlast`` on its last beat, in fragment grant order.
+
+The responses of the fragments are merged into the burst's response, so the
+initiator sees exactly one response per burst, in request order per ID.
+Read beats keep their order and carry ``rlast`` only on the burst's last beat.
+A write has one B, sent after the responses of all its fragments, carrying
+the highest code among them (DECERR, then SLVERR, then EXOKAY, then OKAY).
+
+The firewall and the mode decide each fragment at its own grant. A burst cut
+by a commit or a mode change therefore returns the controller's data and
+responses for its fragments granted before and DECERR or SLVERR beats for the
+refused ones. The W beats of a refused fragment are taken from the initiator
+and dropped.
+
+10.6 BIST share
+---------------
+
+In online and diagnostic mode every BIST grant on AR or AW takes one token
+from a bucket. The bucket has eight fraction bits and holds at most eight
+tokens. In every cycle it gains SHARE/256 of a token for each data beat that
+the controller accepts on W and for each data beat that it returns on R,
+from any source. In a cycle with no data beat on either channel it gains one
+whole token instead, but only when no mission fragment waits. A fragment
+waits when it is at the head of its port and takes part in arbitration, or
+is held only by the controller side (the controller stage or the write-order
+queue full). A fragment held by its own port (no W beat yet, its ID at the
+outstanding limit, or its local responder full) does not wait. A BIST grant
+needs a whole token, and when the bucket holds less than two tokens and both
+channels would grant the BIST in one cycle, only AR is granted. The bucket is
+cleared by the block reset and the soft reset. In offline mode the BIST needs
+no token and the bucket is not used.
+
+With both mission ports saturating and SHARE set to 32, BIST beats are
+between 11.5% and 13.5% of the data beats on R and W in every 4,096-cycle
+window. A mission fragment still never sees two BIST grants in a row on its
+channel while it waits.

@@ -28,19 +28,23 @@ interface ow_cfg_if;
 
   // Quarantine windows, active copy, all four change on one edge
   window_t [WINDOWS-1:0]        windows;
-  logic                         window_commit;
+  logic                         window_commit;    // pulse, first cycle of a new active set
+  logic [WINDOWS-1:0]           window_changed;   // with the pulse, old version was valid and differs
+  logic [WINDOWS-1:0]           window_new;       // with the pulse, valid and not valid before, or changed
 
   modport regs(
       output mode, output seed, output bg_word, output geometry, output ranges, output map,
       output diag_index, output weight_tm, output weight_cpu, output share,
       output lane_threshold, output row_threshold, output col_threshold,
-      output bitmap_rank, output bitmap_row_first, output windows, output window_commit
+      output bitmap_rank, output bitmap_row_first, output windows, output window_commit,
+      output window_changed, output window_new
   );
 
   modport unit(
       input mode, input seed, input bg_word, input geometry, input ranges, input map,
       input diag_index, input weight_tm, input weight_cpu, input share,
       input lane_threshold, input row_threshold, input col_threshold,
-      input bitmap_rank, input bitmap_row_first, input windows, input window_commit
+      input bitmap_rank, input bitmap_row_first, input windows, input window_commit,
+      input window_changed, input window_new
   );
 endinterface

@@ -2,12 +2,13 @@
 // ow_fwdec_if.sv : rank and row decode of mission addresses for the firewall
 // ============================================================================
 
-// Lanes: 0 traffic manager AR, 1 traffic manager AW, 2 CPU AR, 3 CPU AW.
+// Lanes: 0 traffic manager AR, 1 traffic manager AW, 2 CPU AR, 3 CPU AW,
+// 4 BIST AR, 5 BIST AW.
 // Combinational through the map decoder.
 interface ow_fwdec_if;
   import ow_pkg::*;
 
-  localparam int unsigned LANES = 4;
+  localparam int unsigned LANES = 6;
 
   logic [LANES-1:0][AXI_ADDR_W-1:0] addr;
   logic [LANES-1:0][RANK_W-1:0]     rank;

@@ -14,19 +14,20 @@ interface ow_share_ctl_if;
   logic [AXI_ADDR_W-1:0] violation_addr;
   logic                  ev_violation;
   logic                  drain_busy;
-  logic [WINDOWS-1:0]    windows_closed;   // active or still held closed
+  logic [WINDOWS-1:0]    windows_closed;   // old versions still held closed
+  logic                  bist_outstanding; // any BIST ID outstanding at the controller
 
   modport regs(
       output soft_reset,
       input soft_reset_busy, input stray_count, input ev_stray, input ev_outside,
       input violation_count, input violation_addr, input ev_violation,
-      input drain_busy, input windows_closed
+      input drain_busy, input windows_closed, input bist_outstanding
   );
 
   modport share(
       input soft_reset,
       output soft_reset_busy, output stray_count, output ev_stray, output ev_outside,
       output violation_count, output violation_addr, output ev_violation,
-      output drain_busy, output windows_closed
+      output drain_busy, output windows_closed, output bist_outstanding
   );
 endinterface
