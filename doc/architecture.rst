@@ -193,7 +193,7 @@ BIST by one bit per ID and each mission port by a count per channel and ID. A
 response with an unused source or an ID that is not outstanding is dropped,
 counted and raised as a fatal error, so no count wraps and no port receives a
 response it did not request. W beats follow AW grant order through a
-write-order queue of 16 bursts.
+write-order queue of 16 fragments.
 
 4.2 Arbitration
 ---------------
@@ -235,10 +235,11 @@ ones.
 5.1 Fragments
 -------------
 
-Each mission port cuts its AR and AW heads into fragments of at most four
+Each mission port cuts its AR and AW heads into fragments of at most two
 beats, so one BIST grant per fragment reaches the 1/8 share within the wait
 bound. Without fragments, 16-beat mission reads cap the BIST at 1/17 of the
-beats. The fragment head is a register in front of the arbiters, and the next
+beats, and four-beat fragments still hold an element that only writes to 1/9
+when the mission beats are half reads. The fragment head is a register in front of the arbiters, and the next
 fragment's address changes only in bits below 12, so a long burst gives one
 fragment a cycle. A write's W credit counts beats that entered the port
 against beats claimed by granted fragments, so a fragment becomes eligible
@@ -258,22 +259,27 @@ bit in their responder slot. The per-ID counts therefore count fragments.
 
 ow_regs keeps the shadow, pending and active sets. A commit copies the shadow
 into the pending set at its write, so later shadow writes never reach it, and
-the pending set becomes active when ow_share reports no drain and no hold on a
-changed window. Activation is one register load and a one-cycle commit pulse
-with the mask of changed windows.
+the pending set is taken when ow_share reports no drain and no hold on a
+changed window. ow_regs announces it with a one-cycle commit pulse carrying
+the masks of changed and new windows, and loads the active set on the next
+edge. ow_share loads its held slots, draining marks and drain counts on the
+same edge, so no unit sees the new set without its holds and drains.
 
-ow_share keeps a copy of the previous set. At the commit pulse it moves the
-old version of each changed window into a held slot, copies the per-ID
-forward counts of both ports and channels into drain counts, and marks the
-new windows draining. A drain count decrements on each controller completion
+At the commit pulse ow_share takes the old version of each changed window
+into a held slot, loads the drain counts with the next value of the per-ID
+forward counts of both ports and channels, and marks the new windows
+draining. The forward counts increment at the grant, so a fragment still in
+the controller stage is drained as well. A drain count decrements on each controller completion
 of its ID, and because responses of one ID return in order, the first
 completions are exactly the fragments forwarded before the commit. This drains
 a superset of the fragments to the window, since forwarded addresses are not
-kept. A held slot is released when no BIST ID is outstanding and ow_issue is
-idle.
+kept. A held slot is released when no BIST ID is outstanding, no BIST request is
+presented to ow_share and the engine is idle. BIST requests wait in ow_issue
+until their grant, so a request is never out of sight of this test.
 
-The firewall decodes rank and row of each mission head through the map as
-the head is loaded, and compares them with the closed windows at the grant.
+The firewall decodes rank and row of each mission head through the map in
+every cycle and compares them with the closed windows of the grant cycle, so
+a map change is seen by heads that were loaded before it.
 The BIST check compares each BIST request with the active windows that are
 not draining and the held windows. The allowed set only gains members at a
 commit and loses a held window only when the BIST has nothing in flight, so a
@@ -296,8 +302,10 @@ the controller side. Counting a head held by a full controller stage as not
 waiting would let idle refills push a 1/8 share to about 17.5% when the
 controller stalls AR and R at random. A DDR4-2400 channel leaves at least 256
 idle cycles in 4,096 at 320 MHz, which would otherwise lift a 1/8 share to
-about 19%. The bucket and the grant are registered apart, so the grant
-compares the registered level against one or two tokens.
+about 19%. The grant compares the registered level against one and two tokens. Below
+two, a BIST read that may be granted masks the BIST write before AW
+arbitration, so a vetoed BIST turn never leaves AW without a grant while a
+mission fragment waits.
 
 5.4 Hammer reads
 ----------------

@@ -137,11 +137,13 @@ cases below.
 - The write is to a register marked *locked* while ``STATUS.BUSY`` is set.
 - The write sets ``CTRL.START`` while ``STATUS.BUSY`` or
   ``STATUS.SRST_BUSY`` is set, or while STATE is fatal.
+- The write sets ``CTRL.START`` while MODE is online or diagnostic and SHARE
+  is 0, because such a run could wait for a token forever.
 - The write is to MAP while a window is valid in the active or the pending
   set, or while a window is held closed (section 7.5), because the firewall
   decodes mission addresses with the map.
 - The write is to MODE while ``STATUS.SRST_BUSY`` is set or while any BIST
-  request is outstanding at the controller.
+  request is outstanding (section 7.5).
 - The write is to WINDOW_COMMIT while the shadow set has a valid window and
   the map check of section 5.2 fails. IRQ MAP_ERROR is raised as well.
 - The write sets ``MODE`` to 3 or a port weight to 0 or above 4.
@@ -183,7 +185,7 @@ Offset  Name                    Access  Reset       Fields
 0x080   MAP\ *n*                RW, L   see 5.2     *n* = 0..7 at 0x080 + 4 *n*, byte *k* [5:0]
                                                     selects the AXI bit of physical bit 4 *n* + *k*
 0x0A0   PORT_WEIGHT             RW      0x101       [2:0] traffic manager, [10:8] CPU, each 1 to 4
-0x0A4   SHARE                   RW      0           [7:0] BIST share in 1/256
+0x0A4   SHARE                   RW, L   0           [7:0] BIST share in 1/256
 0x0A8   STORM                   RW, L   0           [7:0] lane, [15:8] row, [23:16] column threshold,
                                                     0 disables
 0x0AC   BITMAP_BASE             RW, L   0           [16:0] first row, [25:24] rank
@@ -499,28 +501,38 @@ and commits them with a write to WINDOW_COMMIT. The commit takes the shadow set
 as it stands at that write. All four windows of a committed set become active
 on one clock edge.
 
-A committed set becomes active in the cycle after the commit write, unless a
-drain is in progress or a window that the set changes is still held closed.
-It then waits as the pending set (WINDOW_STATUS.PENDING) and becomes active in
-the first cycle in which neither holds. Shadow writes after the commit never
-reach it. A further commit while a set is pending replaces the pending set.
+A committed set becomes active in the second cycle after the commit write,
+unless a drain is in progress or a window that the set changes is still held
+closed. It then waits as the pending set (WINDOW_STATUS.PENDING) and becomes
+active two cycles after the first cycle in which neither holds. Shadow writes
+after the commit never reach it. A further commit while a set is pending
+replaces the pending set, and a commit written in the cycle in which a
+pending set is taken for activation becomes the next pending set. A pending
+set can wait until the end of a run, because a held window is released only
+when the BIST is idle (rule 2).
 
 A window *w* changes when the set becomes active if it was valid in the old
 active set and its valid bit, rank, first row or last row differs in the new
 one. It is new if it is valid in the new set and was not valid, or changed.
 The rules below follow from a set becoming active.
 
+The drain, the held windows and the draining marks below take effect on the
+same clock edge as the new set.
+
 1. **Drain.** When the set has a new window, a drain starts. It lasts until
-   every mission fragment (section 10.5) forwarded to the controller before
-   the set became active has its response back from the controller, its last
-   R beat or its B. WINDOW_STATUS.DRAIN and STATUS.DRAIN_BUSY are set
-   meanwhile. The BIST issues nothing into a new window while it drains: the
-   sequencer starts no element or hammer while a drain is in progress.
+   every mission fragment (section 10.5) granted for forwarding before the
+   set became active, including one still waiting for the controller's
+   ready, has its response back from the controller, its last R beat or its
+   B. WINDOW_STATUS.DRAIN and STATUS.DRAIN_BUSY are set meanwhile. The BIST
+   issues nothing into a new window while it drains: the sequencer starts no
+   element or hammer while a drain is in progress. A drain that starts during
+   a run leaves STATE at running.
 2. **Hold.** The old version of a changed window is held closed until no
-   BIST request is outstanding at the controller and the BIST engine holds
-   no op waiting to issue, whatever STATE is. A held window refuses mission
-   requests and admits BIST requests like an active window.
-   WINDOW_STATUS[7:4] shows the held windows.
+   BIST request is outstanding and the BIST engine holds no op waiting to
+   issue, whatever STATE is. A BIST request is outstanding from the cycle in
+   which the engine presents it until its response has returned. A held
+   window refuses mission requests and admits BIST requests like an active
+   window. WINDOW_STATUS[7:4] shows the held windows.
 3. **Window change.** A window is in use from the start of an element or
    hammer whose range lies in it until the next fenced pass boundary, ABORT
    or the end of the run. If a window in use changes while STATE is running
@@ -530,12 +542,16 @@ The rules below follow from a set becoming active.
 
 The closed windows are the valid windows of the active set and the held
 windows. In online and diagnostic mode the firewall checks every mission
-fragment at its grant. It decodes the fragment's start address through MAP
+fragment at its grant, with the map and the closed windows in force in the
+cycle of the grant. It decodes the fragment's start address through MAP
 and refuses the fragment when its rank equals a closed window's rank and its
 row lies from that window's first to its last row. A refused fragment is
 answered with DECERR (section 10.4) and is not forwarded. VIOL_COUNT
 increments, IRQ VIOLATION is set, and VIOL_ADDR takes the fragment's address
-when IRQ_STATUS.VIOLATION was clear before. A burst never crosses 4 KB and
+when IRQ_STATUS.VIOLATION was clear before. When an AR and an AW fragment are
+refused in one cycle, VIOL_COUNT increments by two and VIOL_ADDR takes the AR
+address. The answer of a refused write fragment is sent only after its last
+W beat has been taken from the initiator. A burst never crosses 4 KB and
 the map check keeps rank and row selects at or above AXI bit 12, so every
 beat of a fragment lies in the decoded row.
 
@@ -793,14 +809,20 @@ boundary.
 10.5 Mission burst fragments
 ----------------------------
 
-An INCR mission burst of more than four beats with ``lock`` clear is sent to
-the controller as fragments of four beats, the last of one to four. Fragment
-*k* carries beats 4\ *k* to 4\ *k*\ +3 of the burst. Its address is the
+An INCR mission burst of more than two beats with ``lock`` clear is sent to
+the controller as fragments of two beats, the last of one or two. Fragment
+*k* carries beats 2\ *k* and 2\ *k*\ +1 of the burst. Its address is the
 burst's address for *k* = 0 and otherwise the burst's address aligned down to
-the beat size plus 4\ *k* times the beat size. Its ``len`` is its beat count
+the beat size plus 2\ *k* times the beat size. Its ``len`` is its beat count
 minus one, and every other field is the burst's. FIXED and WRAP bursts,
-locked bursts and INCR bursts of at most four beats are sent whole as one
+locked bursts and INCR bursts of one or two beats are sent whole as one
 fragment.
+
+Two beats is the largest fragment that lets a BIST element of one channel
+reach its share. While a mission fragment waits, the BIST takes at most one
+grant per mission grant on that channel, so with four-beat fragments and the
+mission beats split evenly between reads and writes a write-only element
+would be held to 1/9 of the beats.
 
 Each fragment has its own grant, and requests of the other port or the BIST
 may be granted between the fragments of one burst. The fragments of a burst
@@ -833,8 +855,10 @@ waits when it is at the head of its port and takes part in arbitration, or
 is held only by the controller side (the controller stage or the write-order
 queue full). A fragment held by its own port (no W beat yet, its ID at the
 outstanding limit, or its local responder full) does not wait. A BIST grant
-needs a whole token, and when the bucket holds less than two tokens and both
-channels would grant the BIST in one cycle, only AR is granted. The bucket is
+needs a whole token. When the bucket holds less than two tokens and the BIST
+has a read request that may be granted, its write request does not take part
+in AW arbitration in that cycle, so AW grants a waiting mission fragment
+instead. The bucket is
 cleared by the block reset and the soft reset. In offline mode the BIST needs
 no token and the bucket is not used.
 
