@@ -166,16 +166,17 @@ registers, so they never compete with a read for the log.
 3.6 Row bitmap and classifier
 -----------------------------
 
-The row bitmap is 1,024 words of 64 bits in eight 1R1W register files. Each
+The row bitmap is 1,024 words of 64 bits, held in two copies of eight 1R1W
+register files each. Each
 failing read inside the window sets its bit by read-modify-write at one update
 a cycle, with the word of the previous update forwarded. A flop per word
 marks it valid since the last START, so START clears the bitmap at once and
 no sweep can race the first fail. An update reads the RAM only when its word
 already holds data, and a bank row count per bank counts bits that go from 0
-to 1. A register read of the bitmap takes the read port in any cycle that the
-update does not need it, and otherwise displaces the update into a 16-entry
-queue, which holds the 8-cycle bound except under a long run of updates that
-each need the RAM (see the known issues).
+to 1. Both copies take every write. The read port of one belongs to the
+read-modify-write and that of the other to register reads, so a register
+read is served at once under any pattern of fails and no update ever waits.
+The second copy costs eight register-file macros.
 
 The classifier reads the log once in index order, one record a cycle where
 the log banks are free, and writes each record back with its class. Its rules

@@ -19,7 +19,6 @@ that starts to pass is reported as well.
 Kind      Item                                Reason
 ========  ==================================  ==================================================
 test      issue_mixed_column                  A read-then-write element walked with the column fastest runs about 0.017 steps a cycle, below the 0.9 bursts a cycle of the architecture's budget for mixed elements. The same-row order that catches coupling between columns of one row makes each step wait for the previous step's write, so the rate is one step per read and write round trip. Walked with the row fastest, the same element runs 1.085 bursts a cycle (issue_mixed_stream).
-test      fmap_bitmap_reads_saturated         A BITMAP read over APB waits beyond the 8-cycle bound of the access rules when, for more than about 90 cycles, every cycle brings a failing read on a different bitmap word that already holds data. The read-modify-write has priority on the one RAM read port, and its 16-entry update queue lets only 15 register reads take the port before a cycle in which an update needs no read.
 test      top_mission_window_refusals         The window firewall is not built, so a mission request inside an active window is forwarded and answered by the controller instead of being refused with DECERR.
 feature   Window firewall and drain           ow_share does not refuse mission requests inside active windows, does not drain forwarded transactions after a commit and does not check BIST requests against the closed windows. VIOL_COUNT, VIOL_ADDR and WINDOW_STATUS bits 7 to 4 and 8 stay zero.
 feature   Online and diagnostic BIST runs     START is refused with PSLVERR in online and diagnostic mode, because the window firewall, the drain, the BIST window check and the token bucket that these runs need are not built. Only offline runs are supported.

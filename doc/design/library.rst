@@ -106,7 +106,8 @@ Array                 Wrapper      Implementation
 Read tracker          ow_ram_1r1w  one fakeregfile_128x64
 Failure log           ow_ram_sp    four banks of 64 × 256, each one
                                    fakeram7_64x256
-Row bitmap            ow_ram_1r1w  eight fakeregfile_128x64 (1,024 × 64)
+Row bitmap            ow_ram_1r1w  two copies, each eight fakeregfile_128x64
+                                   (1,024 × 64)
 ====================  ===========  ============================================
 
 With more than one row of tiles, the address bits above the tile's own

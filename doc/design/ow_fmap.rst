@@ -138,12 +138,16 @@ one fakeram7_256x256 that would hold the log without banks.
 3.1 Layout
 ----------
 
-The bitmap is an ``ow_ram_1r1w`` of 1,024 words of 64 bits, which the
-wrapper builds from eight fakeregfile_128x64 macros. A failing read of rank
-R with a row offset *o* = row − F below 4,096 sets bit {o[1:0], bank group,
-bank} of word o[11:2], where F and R come from BITMAP_BASE. Every other
-failing read increments BITMAP_OVF. The first of a run sets
-``bitmap_overflow`` and pulses ``ev_bitmap_overflow`` in the next cycle.
+The bitmap is held twice, in two ``ow_ram_1r1w`` of 1,024 words of 64 bits
+that take the same writes. The update copy is read only by the
+read-modify-write and the register copy only by register reads (section
+3.3). The wrapper builds each copy from eight fakeregfile_128x64 macros.
+
+A failing read of rank R with a row offset *o* = row − F below 4,096 sets
+bit {o[1:0], bank group, bank} of word o[11:2], where F and R come from
+BITMAP_BASE. Every other failing read increments BITMAP_OVF. The first of a
+run sets ``bitmap_overflow`` and pulses ``ev_bitmap_overflow`` in the next
+cycle.
 
 A run start clears a vector of 1,024 word valid flops instead of the RAM.
 A word whose valid bit is clear reads as zero, and its first update writes
@@ -159,18 +163,19 @@ The update pipeline has the stages listed in the table below.
 Stage    Contents
 =======  =====================================================================
 1        window check in stage 2 of the read pipeline, overflow flag
-2        update queue head, RAM read when the word holds data
-3        merge with the old word, RAM write, word valid bit
+2        update register, read of the update copy when the word holds data
+3        merge with the old word, write of both copies, word valid bit
 4        bank row count increment when the bit was clear
 =======  =====================================================================
 
-An update reads the RAM in stage 2 only when its word is valid and is not
-the word written by stage 3 in the same cycle. A read and a write of one
-word at one edge return the old word, so stage 3 takes the word written at
-the previous edge from a forwarding register when the words match, the RAM
-output when it read, and zero otherwise. Updates of one word in
-consecutive cycles therefore see each other, and the map takes one update
-a cycle without a stall.
+An update reads the update copy in stage 2 only when its word is valid and
+is not the word written by stage 3 in the same cycle. A read and a write of
+one word at one edge return the old word, so stage 3 takes the word written
+at the previous edge from a forwarding register when the words match, the
+RAM output when it read, and zero otherwise. Updates of one word in
+consecutive cycles therefore see each other. The read port of the update
+copy has no other user, so the map takes one update a cycle without a stall
+or a queue.
 
 The 16 bank row counts are 13-bit flops. A count increments in stage 4 when
 its bank's bit went from 0 to 1, so it equals the number of set bits of that
@@ -179,24 +184,26 @@ bank.
 3.3 Register reads
 ------------------
 
-BITMAP\ *j* reads half *j* mod 2 of word *j* div 2. The register read shares
-the RAM read port with stage 2, which has priority. A cycle in which the
-queue head needs no read, or in which the queue is empty, is free for the
-register read. A register read that finds the port taken still takes it
-while the update queue holds fewer than 15 updates, and the head update
-waits in the queue. The queue has 16 entries on flops (``ow_fifo``) and is
-empty while no register read has taken the port, so it adds no latency in
-normal operation. A read is answered from the RAM output, from the
-forwarding register when stage 3 wrote its word at the edge of the read,
-or as zero when its word is not valid.
+BITMAP\ *j* reads half *j* mod 2 of word *j* div 2. A register read is
+granted in the cycle of its request and reads the register copy, whose read
+port serves nothing else, so the read takes the same time under any pattern
+of failing reads. The answer is taken from the output of the register copy,
+from the forwarding register when stage 3 wrote the same word at the edge
+of the read, or as zero when the word was not valid at that edge.
 
-The bound of 8 cycles therefore holds as long as at most 15 register reads
-take the port between two free cycles. At one register read every 6 cycles
-that covers 90 cycles in which every update needs the RAM. A longer
-run of failing reads that each hit a different word already written in the
-run holds the register read beyond the bound (``test_bitmap_reads_saturated``
-fails for this reason). Only more read bandwidth, for example a second copy
-of the bitmap, removes this limit.
+A single copy would have to share its read port with the read-modify-write,
+which needs it in every cycle of a storm of fails on different words that
+hold data. A bank split of one copy does not help either, because such a
+storm can fall on one bank for as long as it lasts. The two copies take
+the macros listed in the table below, with areas in the unit of their
+Liberty files.
+
+==============================  ======  ===========  ==========
+Array                           Macros  Macro area   Total area
+==============================  ======  ===========  ==========
+update copy                     8       275.188      2,201.5
+register copy                   8       275.188      2,201.5
+==============================  ======  ===========  ==========
 
 4 Classifier
 ============
@@ -263,7 +270,7 @@ latencies are listed in the table below, counted from the first cycle of
 Address                                  Cycles to ``rd_ack``
 =======================================  ====================================
 counters, row table, zero registers      2
-bitmap word, port free or taken          3
+bitmap word                              3
 log word, bank free                      4
 log word, bank written                   5
 =======================================  ====================================
@@ -271,8 +278,8 @@ log word, bank written                   5
 ow_regs raises ``rd_req`` in the first cycle of the APB access phase, so the
 APB wait is the number of cycles to ``rd_ack``. Every read is therefore
 answered within the 8 cycles of the specification's access rules, also while
-records are written back to back or classified, except for the bitmap case
-of section 3.3. Addresses in the set that hold no register (0x320 to 0x3FC
+records are written back to back or classified and while every cycle brings
+a bitmap update. Addresses in the set that hold no register (0x320 to 0x3FC
 and 0x680 to 0x6FC) read as zero.
 
 8 Checks
@@ -297,12 +304,14 @@ ow_fmap_chk_log       LOG_COUNT at most 256, LOG_FULL exactly at 256, the full
                       classifier write beside a record write, a classifier read
                       only of a free bank, no register read of a bank that the
                       classifier writes
-ow_fmap_chk_bitmap    an update keeps every bit of the update of the same word
-                      before it, the written word holds the old word and the
-                      new bit, one write an update, no update read of the word
-                      written in the same cycle, one RAM read a cycle, the
-                      update queue never full, a register read granted within
-                      4 cycles
+ow_fmap_chk_bitmap    a fail in the window reaches the update stage and the
+                      merge stage unchanged on consecutive edges, a merge only
+                      after an update, an update keeps every bit of the update
+                      of the same word before it, the written word holds the
+                      old word and the new bit, one write an update, no update
+                      read of the word written in the same cycle, a register
+                      read granted in its first cycle and only on request, the
+                      two copies equal where both read one word at one edge
 ow_fmap_chk_classify  a pass within 262 cycles not held by register reads, no
                       read while a register read waits, records read and
                       written back at consecutive indices
@@ -321,57 +330,68 @@ record and compares them, the LOG_FULL status and the event counts with
 specification. The bitmap words with a bit set and six fixed words are read
 after each scenario as well. The tests are listed in the table below.
 
-==================================  ==============================================
-Test                                Stimulus
-==================================  ==============================================
-test_lane_storm                     one lane failing until it storms and after
-test_lanes_cross_one_read           six lanes crossing on one read, crowded beats
-test_dead_lane_with_row_fault       a dead lane among whole-row fails
-test_row_and_column_storms          reads on a hot row, a hot column and both
-test_row_table_full                 20 failing rows, three rounds
-test_log_full_and_dropped           300 logged reads with error responses
-test_read_errors                    error, passing and failing reads with gaps
-test_write_errors                   write errors in the cycles of read fails,
-                                    an OKAY response, a second run
-test_back_to_back_same_state        consecutive reads on one lane, row and column
-test_random_stream                  400 cycles a run on a small address space,
-                                    four threshold sets, write errors
-test_soft_reset                     ``bist_rst_n`` after traffic
-test_log_read_during_writes         a log word read while 40 records are written,
-                                    within 8 cycles
-test_log_reads_back_to_back_writes  three rounds of 300 records on consecutive
-                                    cycles, with LOG_COUNT and a word of one of
-                                    the six newest records read at random phases,
-                                    every read within 8 cycles
-test_reset_mid_traffic              each reset alone with reads in every stage and
-                                    in the reset cycle, then a register read in
-                                    the first cycle after a block reset
-test_bitmap_window                  fails on the first and last window rows, below
-                                    and above the window and in other ranks, error
-                                    and passing reads, then a window at the top of
-                                    the row range
-test_bitmap_back_to_back            every bit of one word on consecutive cycles,
-                                    repeated bits, two and three words alternating
-test_bitmap_bank_counts             16 and 15 failing rows of two banks with
-                                    repeats, then a classifier pass
-test_bitmap_overflow_status         BITMAP_OVF, its status and event across a run
-                                    start and a soft reset
-test_bitmap_cleared_by_start        a second run on words of the first, with fails
-                                    in the start cycle and right after it
-test_bitmap_reads_during_updates    bitmap words read while 70 % of 1,500 cycles
-                                    bring a fail, every read within 8 cycles and
-                                    between the bits set 8 cycles before its
-                                    request and the bits of the run
-test_bitmap_reads_saturated         bitmap words read while every cycle brings a
-                                    fail on a different valid word, fails on the
-                                    limit of section 3.3
-test_classify_classes               every class, records that meet two rules, a
-                                    second pass
-test_classify_thresholds_off        thresholds of zero leave bank and cell
-test_classify_empty_and_restart     a pass on an empty log and a run start in the
-                                    middle of a pass
-test_classify_log_reads             log words read while a full log is classified,
-                                    each showing either class
-==================================  ==============================================
+====================================  ==============================================
+Test                                  Stimulus
+====================================  ==============================================
+test_lane_storm                       one lane failing until it storms and after
+test_lanes_cross_one_read             six lanes crossing on one read, crowded beats
+test_dead_lane_with_row_fault         a dead lane among whole-row fails
+test_row_and_column_storms            reads on a hot row, a hot column and both
+test_row_table_full                   20 failing rows, three rounds
+test_log_full_and_dropped             300 logged reads with error responses
+test_read_errors                      error, passing and failing reads with gaps
+test_write_errors                     write errors in the cycles of read fails,
+                                      an OKAY response, a second run
+test_back_to_back_same_state          consecutive reads on one lane, row and column
+test_random_stream                    400 cycles a run on a small address space,
+                                      four threshold sets, write errors
+test_soft_reset                       ``bist_rst_n`` after traffic
+test_log_read_during_writes           a log word read while 40 records are written,
+                                      within 8 cycles
+test_log_reads_back_to_back_writes    three rounds of 300 records on consecutive
+                                      cycles, with LOG_COUNT and a word of one of
+                                      the six newest records read at random phases,
+                                      every read within 8 cycles
+test_reset_mid_traffic                each reset alone with reads in every stage and
+                                      in the reset cycle, then a register read in
+                                      the first cycle after a block reset
+test_bitmap_window                    fails on the first and last window rows, below
+                                      and above the window and in other ranks, error
+                                      and passing reads, then a window at the top of
+                                      the row range
+test_bitmap_back_to_back              every bit of one word on consecutive cycles,
+                                      repeated bits, two and three words alternating
+test_bitmap_bank_counts               16 and 15 failing rows of two banks with
+                                      repeats, then a classifier pass
+test_bitmap_overflow_status           BITMAP_OVF, its status and event across a run
+                                      start and a soft reset
+test_bitmap_cleared_by_start          a second run on words of the first, with fails
+                                      in the start cycle and right after it
+test_bitmap_reads_during_updates      bitmap words read while 70 % of 1,500 cycles
+                                      bring a fail, every read within 8 cycles and
+                                      between the bits set 8 cycles before its
+                                      request and the bits of the run
+test_bitmap_reads_saturated           bitmap words read while every cycle brings a
+                                      fail on a different valid word, every read
+                                      within 8 cycles
+test_bitmap_read_word_being_written   one word read at each of 20 phases of a burst
+                                      of 8 fails, 6 of them on that word, on a word
+                                      left all ones by an earlier run and on a word
+                                      that holds data, each answer one of the
+                                      model's states of the burst and at least the
+                                      bits of the phase before
+test_bitmap_reads_across_start        bitmap words read while every cycle brings a
+                                      fail on a different word and three run starts
+                                      clear the map, each answer between the bits
+                                      set 8 cycles before its request in its run
+                                      and the bits of the runs it overlaps
+test_classify_classes                 every class, records that meet two rules, a
+                                      second pass
+test_classify_thresholds_off          thresholds of zero leave bank and cell
+test_classify_empty_and_restart       a pass on an empty log and a run start in the
+                                      middle of a pass
+test_classify_log_reads               log words read while a full log is classified,
+                                      each showing either class
+====================================  ==============================================
 
 The tests run in ``make test``.

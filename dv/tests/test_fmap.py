@@ -880,6 +880,132 @@ async def test_bitmap_reads_saturated(dut):
     assert bench.max_ack <= ACK_BOUND
 
 
+def bit_phys(bench, word, bit, col=0):
+    """Address of the fail that sets bit of word."""
+    return window_phys(bench, 4 * word + bit // 16, bit % 16, col)
+
+
+@cocotb.test()
+async def test_bitmap_read_word_being_written(dut):
+    """One word read at every phase of a burst of updates to it."""
+    bench = Bench(dut, bitmap_rank=1, bitmap_row_first=0x2000)
+    await bench.start()
+    target = 77
+    word = lanes_word([6], [3])
+
+    # Every bit of the word is left set in the RAM by a first run
+    await bench.reads([fail_read(bit_phys(bench, target, bit), word) for bit in range(64)])
+    await bench.check_all("first run")
+    burst = [(target, 3), (target, 40), (target + 1, 5), (target, 17), (target, 3),
+             (target, 63), (target + 2, 0), (target, 33)]
+    for held in (False, True):
+        seen = [0, 0]
+        for phase in range(len(burst) + 12):
+            await bench.pulse("run_start")
+            if held:
+                await bench.reads([fail_read(bit_phys(bench, target, bit), word)
+                                   for bit in (1, 36)])
+                await bench.idle()
+            half = phase % 2
+            states = [bench.model.bitmap[target]]
+            reader = None
+            for cycle in range(max(len(burst), phase) + 1):
+                if cycle == phase:
+                    reader = cocotb.start_soon(
+                        bench.read_register(BITMAP_BASE + 8 * target + 4 * half))
+                if cycle < len(burst):
+                    bench._apply(fail_read(bit_phys(bench, *burst[cycle]), word), None)
+                    states.append(bench.model.bitmap[target])
+                else:
+                    bench._apply(None, None)
+                await RisingEdge(dut.clk)
+            dut.res_valid.value = 0
+            got = await reader
+            halves = [(state >> (32 * half)) & 0xFFFFFFFF for state in states]
+            assert got in halves, \
+                f"phase {phase} held {held}: got {got:#x}, not one of {halves}"
+            # A later phase sees at least the bits of an earlier one
+            assert seen[half] & ~got == 0, \
+                f"phase {phase} held {held}: got {got:#x} after {seen[half]:#x}"
+            seen[half] = got
+            if phase >= len(burst) + ACK_BOUND:
+                assert got == halves[-1], f"phase {phase}: got {got:#x} expected {halves[-1]:#x}"
+            dut._log.info("held %s phase %2d: step %d of %d", held, phase,
+                          halves.index(got), len(burst))
+        await bench.check_all(f"burst held {held}")
+
+
+@cocotb.test()
+async def test_bitmap_reads_across_start(dut):
+    """Bitmap reads under saturated updates while run starts clear the map."""
+    bench = Bench(dut, bitmap_rank=3, bitmap_row_first=0x100)
+    await bench.start()
+    rng = random.Random(41)
+    starts = (250, 551, 820)
+    runs = []
+    history = []
+
+    def pool(run):
+        return [8 * run + 5 * index for index in range(32)]
+
+    async def traffic():
+        run = 0
+        for i in range(1100):
+            words = pool(run)
+            phys = bit_phys(bench, words[(37 * i) % len(words)], rng.randrange(64),
+                            rng.randrange(128))
+            if i in starts:
+                runs.append(list(bench.model.bitmap))
+            bench._apply(fail_read(phys, lanes_word([rng.randrange(LANES)], [i % 8])), None)
+            if i in starts:
+                # The fail of the start cycle is dropped with the map
+                dut.run_start.value = 1
+                await RisingEdge(dut.clk)
+                dut.run_start.value = 0
+                bench.model.clear()
+                run += 1
+            else:
+                await RisingEdge(dut.clk)
+            history.append((run, list(bench.model.bitmap)))
+        dut.res_valid.value = 0
+        runs.append(list(bench.model.bitmap))
+
+    writer = cocotb.start_soon(traffic())
+    samples = []
+    words = sorted({word for run in range(len(starts) + 1) for word in pool(run)} | {1000})
+    while not writer.done():
+        word = rng.choice(words)
+        half = rng.randrange(2)
+        issued = len(history)
+        got = await bench.read_register(BITMAP_BASE + 8 * word + 4 * half)
+        samples.append((word, half, issued, got))
+    await writer
+    await bench.check_all("after the last run")
+
+    # A read shows the bits set at least eight cycles before its request in
+    # its run, and only bits of a run that it overlaps.
+    last = len(history) - 1
+    for word, half, issued, got in samples:
+        run_first = history[max(issued - ACK_BOUND, 0)][0]
+        run_last = history[min(issued + ACK_BOUND, last)][0]
+        high = 0
+        for run in range(run_first, run_last + 1):
+            high |= runs[run][word]
+        low = 0
+        if issued >= ACK_BOUND and run_first == run_last:
+            low = history[issued - ACK_BOUND][1][word]
+        low = (low >> (32 * half)) & 0xFFFFFFFF
+        high = (high >> (32 * half)) & 0xFFFFFFFF
+        assert got & low == low and got & ~high == 0, \
+            f"word {word} half {half} at {issued}: got {got:#x}, bits {low:#x} to {high:#x}"
+    near = sum(1 for _, _, issued, _ in samples
+               if any(abs(issued - start) <= ACK_BOUND for start in starts))
+    dut._log.info("%d bitmap reads across %d run starts, %d near a start, cycles to rd_ack %s",
+                  len(samples), len(starts), near, dict(sorted(bench.ack_counts.items())))
+    assert len(samples) > 150 and near >= len(starts)
+    assert bench.max_ack <= ACK_BOUND
+
+
 # ============================================================================
 # Classifier
 # ============================================================================

@@ -9,26 +9,23 @@ module ow_fmap_chk_bitmap #(
 ) (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  read_rst_n,
     input logic                  clear,
+    input logic                  accept,
+    input logic                  update_valid,
+    input logic [WORD_IDX_W-1:0] update_word,
+    input logic [ BIT_IDX_W-1:0] update_bit,
+    input logic                  need_read,
+    input logic [    WORD_W-1:0] update_data,
     input logic                  merge_valid,
     input logic [WORD_IDX_W-1:0] merge_word,
     input logic [ BIT_IDX_W-1:0] merge_bit,
     input logic [    WORD_W-1:0] old_word,
     input logic [    WORD_W-1:0] merged_word,
-    input logic                  need_read,
-    input logic                  ram_read,
-    input logic [WORD_IDX_W-1:0] ram_read_word,
     input logic                  ram_write,
     input logic                  read_request,
-    input logic                  read_grant,
-    input logic                  queue_push,
-    input logic                  queue_ready
+    input logic [WORD_IDX_W-1:0] read_word,
+    input logic [    WORD_W-1:0] register_data
 );
-
-  // Register read waits allowed to the bitmap port. The register sequencer
-  // adds three cycles, which keeps the APB wait within eight.
-  localparam int unsigned GRANT_BOUND = 4;
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
   // risen again when the edge's assertions are evaluated, so this keeps them
@@ -43,6 +40,39 @@ module ow_fmap_chk_bitmap #(
       armed <= 1'b1;
     end
   end
+
+  // ==========================================================================
+  // Update pipeline
+  // ==========================================================================
+  logic                  update_before;
+  logic [WORD_IDX_W-1:0] update_word_before;
+  logic [ BIT_IDX_W-1:0] update_bit_before;
+  logic [WORD_IDX_W-1:0] read_word_before;
+
+  always_ff @(posedge clk) begin
+    update_before      <= update_valid;
+    update_word_before <= update_word;
+    update_bit_before  <= update_bit;
+    read_word_before   <= read_word;
+  end
+
+  // A fail in the window enters the update stage at the next edge and the
+  // merge stage at the one after, unless a run start drops it.
+  a_update_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      accept && !clear |=> update_valid)
+  else $error("bitmap update dropped at the update stage");
+
+  a_update_merged :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      update_valid && !clear |=> merge_valid && (update_word_before == merge_word)
+      && (update_bit_before == merge_bit))
+  else $error("bitmap update dropped or changed at the merge stage");
+
+  a_merge_source :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      merge_valid |-> update_before)
+  else $error("bitmap merge without an update before it");
 
   // ==========================================================================
   // Read-modify-write
@@ -80,45 +110,18 @@ module ow_fmap_chk_bitmap #(
   // The forwarding register covers only the word written at the last edge
   a_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      need_read |-> !(ram_write && (merge_word == ram_read_word)))
+      need_read |-> update_valid && !(ram_write && (merge_word == update_word)))
   else $error("update reads the word written in the same cycle");
 
-  // The failure map never stalls, so the update queue must always have room
-  a_queue_room :
+  // ==========================================================================
+  // Copies
+  // ==========================================================================
+  // Both copies take the same writes, so two reads of one word at one edge
+  // return the same data.
+  a_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed || clear)
-      queue_push |-> queue_ready)
-  else $error("bitmap update queue full");
-
-  // ==========================================================================
-  // Register reads
-  // ==========================================================================
-  a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) !(need_read && read_grant))
-  else $error("bitmap read port taken twice");
-
-  a_read_enable :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      ram_read == (need_read || read_grant))
-  else $error("bitmap RAM read without a requester");
-
-  localparam int unsigned WAIT_W = $clog2(GRANT_BOUND + 2);
-
-  logic [WAIT_W-1:0] wait_cycles;
-
-  always_ff @(posedge clk) begin
-    if (!read_rst_n) begin
-      wait_cycles <= '0;
-    end else if (!read_request || read_grant) begin
-      wait_cycles <= '0;
-    end else if (wait_cycles != WAIT_W'(GRANT_BOUND + 1)) begin
-      wait_cycles <= wait_cycles + 1'b1;
-    end
-  end
-
-  a_grant_bound :
-  assert property (@(posedge clk) disable iff (!read_rst_n)
-      read_request && !read_grant |-> wait_cycles < WAIT_W'(GRANT_BOUND))
-  else $error("bitmap register read not granted within %0d cycles", GRANT_BOUND);
+      need_read && read_request && (update_word == read_word) |=> update_data == register_data)
+  else $error("bitmap copies differ in word %0d", read_word_before);
 
 endmodule
 
@@ -129,19 +132,20 @@ bind ow_fmap_bitmap ow_fmap_chk_bitmap #(
 ) u_fmap_chk_bitmap (
     .clk          (clk),
     .rst_n        (rst_n),
-    .read_rst_n   (rst_n),
     .clear        (clear),
+    .accept       (accept),
+    .update_valid (update_valid),
+    .update_word  (update_word),
+    .update_bit   (update_bit),
+    .need_read    (need_read),
+    .update_data  (update_data),
     .merge_valid  (merge_valid),
     .merge_word   (merge_word),
     .merge_bit    (merge_bit),
     .old_word     (old_word),
     .merged_word  (merged_word),
-    .need_read    (need_read),
-    .ram_read     (ram_read),
-    .ram_read_word(ram_read_word),
     .ram_write    (ram_write),
     .read_request (read_request),
-    .read_grant   (read_grant),
-    .queue_push   (queue_push),
-    .queue_ready  (queue_ready)
+    .read_word    (read_word),
+    .register_data(register_data)
 );

@@ -292,7 +292,6 @@ module ow_fmap
   logic [     BANK_COUNT_W-1:0] bank_count      [BANKS];
   logic                         bitmap_request;
   logic [BITMAP_WORD_IDX_W-1:0] bitmap_word;
-  logic                         bitmap_grant;
   logic [    BITMAP_WORD_W-1:0] bitmap_data;
   logic                         bitmap_busy;
 
@@ -313,7 +312,6 @@ module ow_fmap
       .bank_count      (bank_count),
       .read_request    (bitmap_request),
       .read_word       (bitmap_word),
-      .read_grant      (bitmap_grant),
       .read_data       (bitmap_data),
       .busy            (bitmap_busy)
   );
@@ -392,7 +390,6 @@ module ow_fmap
       .log_record     (log_read_record),
       .bitmap_request (bitmap_request),
       .bitmap_word    (bitmap_word),
-      .bitmap_grant   (bitmap_grant),
       .bitmap_data    (bitmap_data)
   );
 

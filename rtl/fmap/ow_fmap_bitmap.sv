@@ -37,7 +37,6 @@ module ow_fmap_bitmap
     // Register read port
     input  logic                  read_request,
     input  logic [WORD_IDX_W-1:0] read_word,
-    output logic                  read_grant,
     output logic [    WORD_W-1:0] read_data,
 
     output logic busy
@@ -51,60 +50,40 @@ module ow_fmap_bitmap
   // ==========================================================================
   logic [     ROW_W-1:0] row_offset;
   logic                  in_window;
-  logic [WORD_IDX_W-1:0] update_word;
-  logic [ BIT_IDX_W-1:0] update_bit;
+  logic [WORD_IDX_W-1:0] window_word;
+  logic [ BIT_IDX_W-1:0] window_bit;
 
   assign row_offset = row - window_row_first;
   assign in_window   = (rank == window_rank) && (row >= window_row_first)
       && (row_offset[ROW_W-1:OFFSET_W] == '0);
-  assign update_word = row_offset[OFFSET_W-1:ROW_SEL_W];
-  assign update_bit = {row_offset[ROW_SEL_W-1:0], bank_group, bank};
+  assign window_word = row_offset[OFFSET_W-1:ROW_SEL_W];
+  assign window_bit = {row_offset[ROW_SEL_W-1:0], bank_group, bank};
 
   // ==========================================================================
-  // Update queue
+  // Update stage
   // ==========================================================================
-  // Updates pass through a short queue, which is empty unless a register read
-  // has taken the RAM read port. An update never waits to enter it.
-  localparam int unsigned QUEUE_DEPTH = 16;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned ENTRY_W = WORD_IDX_W + BIT_IDX_W;
+  logic                  accept;
+  logic                  update_valid;
+  logic [WORD_IDX_W-1:0] update_word;
+  logic [ BIT_IDX_W-1:0] update_bit;
+  logic                  update_outside;
 
-  logic                     queue_rst_n;
-  logic                     queue_push;
-  logic                     queue_ready;
-  logic                     address_valid;
-  logic                     address_pop;
-  logic [      ENTRY_W-1:0] address_entry;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
-  logic [   WORD_IDX_W-1:0] address_word;
-  logic [    BIT_IDX_W-1:0] address_bit;
-  logic                     address_outside;
-
-  assign queue_rst_n = rst_n && !clear;
-  assign queue_push  = update && in_window;
-
-  ow_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (queue_rst_n),
-      .in_valid (queue_push),
-      .in_ready (queue_ready),
-      .in_data  ({update_word, update_bit}),
-      .out_valid(address_valid),
-      .out_ready(address_pop),
-      .out_data (address_entry),
-      .count    (queue_count)
-  );
-
-  assign {address_word, address_bit} = address_entry;
+  assign accept = update && in_window;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      address_outside <= 1'b0;
+      update_valid   <= 1'b0;
+      update_outside <= 1'b0;
     end else begin
-      address_outside <= update && !in_window;
+      update_valid   <= accept;
+      update_outside <= update && !in_window;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      update_word <= window_word;
+      update_bit  <= window_bit;
     end
   end
 
@@ -117,11 +96,11 @@ module ow_fmap_bitmap
       overflow       <= 1'b0;
       ev_overflow    <= 1'b0;
     end else begin
-      ev_overflow <= address_outside && !overflow;
-      if (address_outside) begin
+      ev_overflow <= update_outside && !overflow;
+      if (update_outside) begin
         overflow <= 1'b1;
       end
-      if (address_outside && !(&overflow_count)) begin
+      if (update_outside && !(&overflow_count)) begin
         overflow_count <= overflow_count + 1'b1;
       end
     end
@@ -147,41 +126,44 @@ module ow_fmap_bitmap
   logic [    WORD_W-1:0] written_data;
 
   // ==========================================================================
-  // RAM read port
+  // Bitmap copies
   // ==========================================================================
-  // The head update reads the RAM only when its word holds data and is not
-  // being written in this cycle. Any other cycle is free for a register read.
-  // A register read that finds the port taken takes it anyway while the queue
-  // has room for two more updates, and the head update waits in the queue.
+  // Both copies take every write. The read port of the update copy belongs to
+  // the read-modify-write and that of the register copy to register reads,
+  // so neither side ever waits for the other.
   logic                  need_read;
-  logic                  take_port;
-  logic                  ram_read;
-  logic [WORD_IDX_W-1:0] ram_read_word;
-  logic [    WORD_W-1:0] ram_data;
   logic                  ram_write;
   logic [    WORD_W-1:0] merged_word;
-  logic                  head_read;
+  logic [    WORD_W-1:0] update_data;
+  logic [    WORD_W-1:0] register_data;
 
-  assign head_read = address_valid && word_valid[address_word]
-      && !(merge_valid && (merge_word == address_word));
-  assign take_port = read_request && (queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH - 1));
-  assign read_grant = read_request && (!head_read || take_port);
-  assign address_pop = address_valid && !(head_read && read_grant);
-  assign need_read = head_read && address_pop;
-  assign ram_read = need_read || read_grant;
-  assign ram_read_word = read_grant ? read_word : address_word;
+  assign need_read = update_valid && word_valid[update_word]
+      && !(merge_valid && (merge_word == update_word));
 
   ow_ram_1r1w #(
       .WIDTH(WORD_W),
       .DEPTH(WORDS)
-  ) u_ram (
+  ) u_update_ram (
       .clk    (clk),
       .wr_en  (ram_write),
       .wr_addr(merge_word),
       .wr_data(merged_word),
-      .rd_en  (ram_read),
-      .rd_addr(ram_read_word),
-      .rd_data(ram_data)
+      .rd_en  (need_read),
+      .rd_addr(update_word),
+      .rd_data(update_data)
+  );
+
+  ow_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(WORDS)
+  ) u_register_ram (
+      .clk    (clk),
+      .wr_en  (ram_write),
+      .wr_addr(merge_word),
+      .wr_data(merged_word),
+      .rd_en  (read_request),
+      .rd_addr(read_word),
+      .rd_data(register_data)
   );
 
   // ==========================================================================
@@ -197,15 +179,15 @@ module ow_fmap_bitmap
       merge_valid <= 1'b0;
       merge_read  <= 1'b0;
     end else begin
-      merge_valid <= address_pop;
+      merge_valid <= update_valid;
       merge_read  <= need_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (address_pop) begin
-      merge_word <= address_word;
-      merge_bit  <= address_bit;
+    if (update_valid) begin
+      merge_word <= update_word;
+      merge_bit  <= update_bit;
     end
   end
 
@@ -215,7 +197,7 @@ module ow_fmap_bitmap
     if (forward) begin
       old_word = written_data;
     end else if (merge_read) begin
-      old_word = ram_data;
+      old_word = update_data;
     end else begin
       old_word = '0;
     end
@@ -279,29 +261,26 @@ module ow_fmap_bitmap
   logic                  reply_valid;
   logic [WORD_IDX_W-1:0] reply_word;
 
-  // A read granted in the cycle of a run start already sees the cleared map
+  // A read in the cycle of a run start already sees the cleared map
   always_ff @(posedge clk) begin
-    if (read_grant) begin
+    if (read_request) begin
       reply_valid <= word_valid[read_word] && !clear;
       reply_word  <= read_word;
     end
   end
 
+  // The register copy returns the old word when the merge stage writes the
+  // same word at the edge of the read, so the written word is taken instead.
   always_comb begin
     if (written_valid && (written_word == reply_word)) begin
       read_data = written_data;
     end else if (reply_valid) begin
-      read_data = ram_data;
+      read_data = register_data;
     end else begin
       read_data = '0;
     end
   end
 
-  assign busy = address_valid || address_outside || merge_valid || count_valid;
-
-  // The queue holds at most DEPTH - 1 updates, so it always has room
-  logic unused_queue_ready;
-
-  assign unused_queue_ready = queue_ready;
+  assign busy = update_valid || update_outside || merge_valid || count_valid;
 
 endmodule

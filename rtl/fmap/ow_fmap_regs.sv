@@ -53,7 +53,6 @@ module ow_fmap_regs
     // Bitmap read port
     output logic                         bitmap_request,
     output logic [BITMAP_WORD_IDX_W-1:0] bitmap_word,
-    input  logic                         bitmap_grant,
     input  logic [    BITMAP_WORD_W-1:0] bitmap_data
 );
 
@@ -64,7 +63,6 @@ module ow_fmap_regs
     READ_LOOKUP,
     READ_LOG_WAIT,
     READ_LOG_DATA,
-    READ_BITMAP_WAIT,
     READ_BITMAP_DATA,
     READ_ACK,
     READ_SETTLE
@@ -111,14 +109,13 @@ module ow_fmap_regs
           if (in_log) begin
             state <= READ_LOG_WAIT;
           end else if (in_bitmap) begin
-            state <= bitmap_grant ? READ_BITMAP_DATA : READ_BITMAP_WAIT;
+            state <= READ_BITMAP_DATA;
           end else begin
             state <= READ_ACK;
           end
         end
         READ_LOG_WAIT:    state <= log_grant ? READ_LOG_DATA : READ_LOG_WAIT;
         READ_LOG_DATA:    state <= READ_ACK;
-        READ_BITMAP_WAIT: state <= bitmap_grant ? READ_BITMAP_DATA : READ_BITMAP_WAIT;
         READ_BITMAP_DATA: state <= READ_ACK;
         READ_ACK:         state <= READ_SETTLE;
         default:          state <= READ_IDLE;
@@ -164,9 +161,9 @@ module ow_fmap_regs
 
   assign log_request = (state == READ_LOG_WAIT);
 
-  // The bitmap request starts in the lookup cycle to leave the RAM port as
-  // many cycles as possible within the bound.
-  assign bitmap_request = ((state == READ_LOOKUP) && in_bitmap) || (state == READ_BITMAP_WAIT);
+  // The register copy of the bitmap serves only these reads, so the request
+  // of the lookup cycle is always taken.
+  assign bitmap_request = (state == READ_LOOKUP) && in_bitmap;
   assign bitmap_word = bitmap_offset[3+:BITMAP_WORD_IDX_W];
   assign bitmap_half = bitmap_offset[2];
   assign bitmap_half_data = bitmap_data[APB_DATA_W*bitmap_half+:APB_DATA_W];
