@@ -309,9 +309,8 @@ ow_fmap_chk_bitmap    a fail in the window reaches the update stage and the
                       after an update, an update keeps every bit of the update
                       of the same word before it, the written word holds the
                       old word and the new bit, one write an update, no update
-                      read of the word written in the same cycle, a register
-                      read granted in its first cycle and only on request, the
-                      two copies equal where both read one word at one edge
+                      read of the word written in the same cycle, the two
+                      copies equal where both read one word at one edge
 ow_fmap_chk_classify  a pass within 262 cycles not held by register reads, no
                       read while a register read waits, records read and
                       written back at consecutive indices
