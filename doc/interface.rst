@@ -536,7 +536,7 @@ same clock edge as the new set.
 3. **Window change.** A window is in use from the start of an element or
    hammer whose range lies in it until the next fenced pass boundary, ABORT
    or the end of the run. If a window in use changes while STATE is running
-   or waiting, the run stops as after a program error (section 6.5) with
+   or waiting in online or diagnostic mode, the run stops as after a program error (section 6.5) with
    ERROR 9 WINDOW_CHANGE and ERROR_INDEX the running instruction. Its ops
    already issued complete inside the held old window.
 

@@ -256,6 +256,7 @@
 #define OW_WINDOW_STATUS_CLOSED_SHIFT 4u
 #define OW_WINDOW_STATUS_CLOSED_MASK  0x000000F0u
 #define OW_WINDOW_STATUS_DRAIN_BUSY   (1u << 8)
+#define OW_WINDOW_STATUS_PENDING      (1u << 9)
 
 /* Counters of 16 bits */
 #define OW_COUNTER16_MASK           0x0000FFFFu

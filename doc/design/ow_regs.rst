@@ -63,10 +63,11 @@ holds stable into the access phase. The decode is registered at the end of
 the setup phase, so ``prdata`` and ``pslverr`` are driven from flops in the
 access phase, and a local register completes there with ``pready`` high and
 no wait state. The registered decode holds the read data, the failure map
-select, the address and value errors of the table below, and three flags for
-the checks that depend on run status (a locked register, a START write and a
-MAP write). Those checks are made in the access phase against the current
-status, because the status can change between the two phases.
+select, the address and value errors of the table below, and flags for the
+checks that depend on run or window status (a locked register and a START,
+MAP, MODE or WINDOW_COMMIT write). Those checks are made in the access phase
+against the current status, because the status can change between the two
+phases.
 
 The access errors are decided as listed in the table below.
 
@@ -80,8 +81,15 @@ Locked register while busy         ``STATUS.BUSY``           access
 START while busy or soft reset     ``STATUS.BUSY``,          access
                                    ``STATUS.SRST_BUSY``
 START while STATE is fatal         ``seq_ctl.state``         access
-START while MODE is not offline    MODE                      access
-MAP while an active window valid   ``cfg.windows``           access
+START online or diagnostic with    MODE, SHARE               access
+SHARE 0
+MAP while a window is valid in     active and pending        access
+the active or pending set, or      sets,
+held                               ``windows_closed``
+MODE during a soft reset or with   ``STATUS.SRST_BUSY``,     access
+BIST requests outstanding          ``bist_outstanding``
+WINDOW_COMMIT with a valid shadow  shadow set, map check     access
+window under a failing map
 =================================  ========================  ================
 
 Writes take effect at the clock edge that ends the access phase, so a read
@@ -155,12 +163,14 @@ therefore always shows the latest error. A fatal error after a refused START
 4 Map check
 ===========
 
-The map check refuses START when any of the 30 selects is below 6 or above
-39, when two selects are equal, or when a row or rank select is below 12.
+The map check refuses START, and a WINDOW_COMMIT with a valid shadow window,
+when any of the 30 selects is below 6 or above 39, when two selects are
+equal, or when a row or rank select is below 12.
 It compares every pair of selects, 435 comparisons of 6 bits reduced by an OR
 tree, and registers the result. The map changes only on an APB write, and a
 CTRL write reaches its access phase at least two cycles later, so the
-register stage is never seen by software.
+register stage is never seen by software. The same holds for a
+WINDOW_COMMIT write.
 
 5 Program store and windows
 ===========================
@@ -171,12 +181,44 @@ The APB read port is combinational into the setup-phase decode register. The
 sequencer's read port registers the word addressed by ``prog.rd_addr``, and
 the word appears one cycle later.
 
-Each window has a shadow copy, written and read back over APB, and an active
-copy, driven on ``cfg.windows``. A write of WINDOW_COMMIT copies the four
-shadows into the active copies at one edge, and ``cfg.window_commit`` is high
-for the one cycle in which the new windows first appear. Window registers
-are not locked while the BIST is busy. WINDOW_STATUS returns the active valid
-bits, ``share_ctl.windows_closed`` and ``share_ctl.drain_busy``.
+The windows are kept in three sets of four: the shadow set, written and read
+back over APB, the pending set and the active set, which is driven on
+``cfg.windows``. Window registers are not locked while the BIST is busy.
+
+A WINDOW_COMMIT write copies the shadow set into the pending set at the edge
+that ends its access phase, so later shadow writes never reach it, and a
+further commit replaces it. The pending set is taken for activation in the
+first cycle in which all of the following hold.
+
+- ``share_ctl.drain_busy`` is low.
+- No window that the set changes is in ``share_ctl.windows_closed``.
+- ``cfg.window_commit`` is low, because the share unit shows the drain and
+  the holds of a commit only from the cycle after its pulse.
+
+``cfg.window_commit`` announces the set in the next cycle, while
+``cfg.windows`` still shows the old set, and the active set is loaded on the
+edge that ends the pulse. The share unit loads its held slots and drains on
+the same edge. When the conditions hold in the access phase of the commit
+write, the set is taken in that cycle, so it is announced in the cycle after
+the write, is active in the second cycle after it, and is never shown as
+pending. The pending register holds the set until the end of its pulse, so a
+commit written in the cycle of the pulse becomes the next pending set.
+
+``cfg.window_changed`` and ``cfg.window_new`` are valid with the pulse and
+zero otherwise. Window *w* changed when it was valid in the old active set
+and any of its valid bit, rank, first row or last row differs in the new one.
+It is new when it is valid in the new set and was not valid, or changed. Both
+masks are computed from flops for the shadow and the pending set against the
+active set, and only the result is selected at the commit. The block reset
+clears all three sets, and the soft reset clears none.
+
+WINDOW_STATUS returns the active valid bits, ``share_ctl.windows_closed``,
+``share_ctl.drain_busy`` and the pending flag in bit 9. The MAP lock counts
+the valid windows of a set during its pulse as pending.
+
+A commit while any shadow window is valid and the map check of section 4
+fails is refused with ``pslverr`` and raises IRQ MAP_ERROR. It leaves the
+pending and active sets and STATUS.ERROR as they were.
 
 6 Status and interrupts
 =======================
@@ -210,14 +252,20 @@ PROG_ERROR        ``seq_ctl.ev_prog_error``
 FATAL             ``seq_ctl.ev_fatal``
 LOG_FULL          ``fmap_ctl.ev_log_full``
 VIOLATION         ``share_ctl.ev_violation``
-MAP_ERROR         START refused by the map check
+MAP_ERROR         START or WINDOW_COMMIT refused by the map check
 BITMAP_OVF        ``fmap_ctl.ev_bitmap_overflow``
 WRITE_ERROR       ``fmap_ctl.ev_write_error``
 ================  ===================================
 
-FATAL is taken from the sequencer only, because a stray or outside response
-raises it through the sequencer's move to the fatal state. The share unit's
-own ``ev_stray`` and ``ev_outside`` are not used.
+FATAL is taken from the sequencer only, because a stray response or a BIST
+request outside the closed windows raises it through ``run.fatal`` and the
+sequencer's move to the fatal state. The share unit's own ``ev_stray`` and
+``ev_outside`` are not used.
+
+VIOL_COUNT is ``share_ctl.violation_count``. VIOL_ADDR is a register that
+takes ``share_ctl.violation_addr`` in a cycle of ``share_ctl.ev_violation``
+when IRQ_STATUS.VIOLATION is clear, which is the cycle in which the event
+sets it. It is cleared by the block reset only.
 
 7 Map check and the failure map
 ===============================
@@ -246,7 +294,9 @@ test_first_transfer_after_reset  no wait state on the first transfer
 test_read_write                  writable bits, reserved bits zero, packing of
                                  every configuration field
 test_status_sources              STATUS, WINDOW_STATUS and share counters
-test_pslverr                     every PSLVERR case, and no effect with it
+test_pslverr                     every PSLVERR case, and no effect with it,
+                                 START online and diagnostic refused with
+                                 SHARE 0 and accepted otherwise
 test_locked_while_busy           every locked register in STATE 1, 2, 3 and 8
 test_map_check                   each map rule refuses START, legal maps at the
                                  limits pass, error cleared by START and by
@@ -258,6 +308,19 @@ test_registered_response         ``prdata`` and ``pslverr`` hold while
 test_program_store               64 words over APB and over the program port
 test_window_commit               no shadow leak, all four windows at one edge
                                  with one pulse, while busy
+test_window_pending              announce and activation cycles, commit held
+                                 by a drain and by a held window,
+                                 later shadow writes kept out, a hold on an
+                                 unchanged window, a commit replaced while
+                                 pending, both masks, block reset
+test_commit_map_check            commit refused under a failing map, also
+                                 while draining, accepted without a valid
+                                 shadow window
+test_map_mode_locks              MAP locked by valid pending, active and held
+                                 windows, MODE by SRST_BUSY and outstanding
+                                 BIST requests
+test_violation_address           VIOL_ADDR taken only while IRQ VIOLATION is
+                                 clear
 test_fmap_forwarding             every range of the set with ack delays 0 to 7
 test_commands                    command pulses, soft reset timing, ABORT only
                                  while busy
@@ -279,20 +342,34 @@ a_no_wait_local           a local access whose setup phase was out of reset
                           completes in its first access cycle
 a_fmap_write_refused      a write to the failure map set gets ``pslverr``
 a_start_refused           START gets ``pslverr`` while busy, during a soft
-                          reset, in the fatal state or outside offline mode
-a_map_refused             MAP gets ``pslverr`` while an active window is valid
+                          reset, in the fatal state or online or diagnostic
+                          with SHARE 0
+a_map_refused             MAP gets ``pslverr`` while a window is valid in the
+                          active or pending set or held
+a_mode_refused            MODE gets ``pslverr`` during a soft reset or with
+                          BIST requests outstanding
+a_commit_map_refused      WINDOW_COMMIT gets ``pslverr`` with a valid shadow
+                          window under a map that fails the checker's own
+                          map check
 a_refused_no_effect       an access with ``pslverr`` changes no locked field
-                          and sends no command
+                          and sends no command, and a commit pulse follows it
+                          only from a set that was pending
 a_locked_stable           locked configuration stable while busy
-a_map_stable              the map stable while an active window is valid
-a_start_allowed           a START pulse only from an idle, offline, non-fatal
-                          state under a map that passes the checker's own map
-                          check
+a_map_stable              the map stable while a window is valid or held
+a_start_allowed           a START pulse only from an idle, non-fatal state
+                          with a share outside offline mode, under a map that
+                          passes the checker's own map check
+a_commit_free             a new set only after a cycle with no drain, no
+                          changed window held and no pulse
+a_commit_masks            changed and new masks of a pulse equal to the
+                          checker's own comparison of the set it shows and the
+                          set of the next cycle
+a_masks_with_pulse        both masks zero outside the pulse
 a_irq_set                 every unit event sets its IRQ_STATUS bit
 a_fmap_request            a failure map request only for a read in the set,
                           with its own address
 u_fmap_read               request persistent and answered within 8 cycles
 a_*_pulse                 every command and commit is one cycle long
-a_windows_on_commit       active windows change only with a commit
+a_windows_on_commit       active windows change only on the edge after a pulse
 a_soft_reset_one_cycle    the soft reset lasts one cycle
 ========================  ====================================================

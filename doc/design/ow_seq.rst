@@ -19,12 +19,13 @@ in ``ow_seq`` itself. The modules are listed in the table below.
 ================  ==========================================================
 Module            Function
 ================  ==========================================================
-ow_seq            Run state machine, drain detection, ports
+ow_seq            Run state machine, drain decision, window-change stop
 ow_seq_fetch      Instruction fetch, checks, loop control, pass register
 ow_seq_loop       Loop stack of four levels
-ow_seq_emit       Step register, element walk control, hammer and pause
+ow_seq_emit       Step register, element walk control, hammer and pause,
+                  windows in use
 ow_seq_walk       Five-field address walker
-ow_seq_pkg        Pass descriptor type and the drain window
+ow_seq_pkg        Pass descriptor type and the window check
 ================  ==========================================================
 
 The ports are fixed by the top level and are listed in the table below.
@@ -37,7 +38,8 @@ rst_n      logic               BIST reset (block reset or soft reset)
 cfg        ow_cfg_if.unit      mode, DIAG index, geometry, ranges, windows
 prog       ow_prog_if.seq      program store read, one cycle latency
 ctl        ow_seq_ctl_if.seq   START and ABORT in, state, error and events out
-run        ow_run_if.seq       run start, active and halt out, idle flags in
+run        ow_run_if.seq       run start, active, halt and engine idle out,
+                               idle flags, drain and fatal in
 step       ow_step_if.source   steps to the address map
 =========  ==================  ===============================================
 
@@ -47,8 +49,10 @@ step       ow_step_if.source   steps to the address map
 2.1 Fetch
 ---------
 
-The program counter drives ``prog.rd_addr`` straight from a flop. An
-instruction takes two cycles on the fetch side: one to read and one to
+The fetch side is cleared by ``run_start`` and begins to read in the first
+cycle of ACTIVE, so the first instruction is checked against the windows
+that are active once a drain at START has ended. The program counter drives
+``prog.rd_addr`` straight from a flop. An instruction takes two cycles on the fetch side: one to read and one to
 decode, check and act. All checks of an instruction are made in the decode
 cycle from ``prog.rd_data`` and the configuration. ELEMENT, HAMMER, PAUSE,
 END and every program error produce a pass descriptor in the pass register,
@@ -57,7 +61,21 @@ cycle while the pass register is full and the emit side does not take it, so
 the fetch side is always one pass ahead of the emit side.
 
 A descriptor carries its kind, the instruction index, the loop iteration,
-the error code, the selected range and the instruction word.
+the error code, the selected range, the mask of active windows that hold the
+range (``hits``) and the instruction word. The mask is computed in every mode,
+and an element or hammer fails with code 5 when it is empty in online and
+diagnostic mode.
+
+Because the fetch side runs one pass ahead, a commit can change the windows
+between the check of a pass and its start. The ``cfg.window_commit`` pulse
+announces a set that is active from the next cycle. A descriptor in the pass
+register after the pulse, including one decoded in the cycle of the pulse,
+is withdrawn for the next cycle and its mask is computed again from the new
+set. In online and diagnostic mode an element or hammer whose mask becomes
+empty is turned into a code 5 error at its index, and a code 5 error whose
+mask is no longer empty is turned back into its element or hammer, after
+which the fetch side leaves its halt and goes on as after the pass. A
+descriptor taken in the cycle of the pulse keeps its old mask (section 3.4).
 
 2.2 Loops
 ---------
@@ -116,7 +134,11 @@ row_order       the element has both reads and writes
 The emit side takes a new descriptor only once the last step of the previous
 pass has been taken, so one idle cycle separates two passes when the fetch
 side is ahead. A program of one-address elements runs at one step every two
-cycles.
+cycles. An element or hammer descriptor is not taken while ``run.drain_busy``
+is high, nor in the cycle of a pulse that announces a new window, because the
+share unit shows that drain only from the next cycle. A fenced one (section
+2.5) whose mask leaves out a window marked by an earlier pass is not taken
+until ``engine_idle`` is high (section 3.4).
 
 2.5 Fences
 ----------
@@ -155,9 +177,10 @@ State        Exit
 ===========  ================================================================
 IDLE         START to WAIT_DRAIN
 WAIT_DRAIN   ABORT to ABORTING. Offline, to ACTIVE once ``mission_drained``
-             is high. Online and diagnostic, to ACTIVE after one cycle
-ACTIVE       ABORT to ABORTING. END or a program error taken by the emit side
-             to STOPPING
+             is high. Online and diagnostic, to ACTIVE once ``drain_busy``
+             is low
+ACTIVE       ABORT to ABORTING. A window change, END or a program error
+             taken by the emit side to STOPPING
 STOPPING     ABORT to ABORTING. Drained to DONE, or to PROG_ERROR after an
              error
 ABORTING     drained to ABORTED
@@ -166,6 +189,12 @@ ABORTED      START to WAIT_DRAIN
 PROG_ERROR   START to WAIT_DRAIN
 FATAL        reset only
 ===========  ================================================================
+
+A window change (section 3.4) in ACTIVE moves to STOPPING like a program
+error, with ERROR 9 and ERROR_INDEX the running instruction, and ``halt`` is
+high in that STOPPING, so issue drops the ops it has not issued. ABORT takes
+priority over a window change, and a window change over a program error or
+END taken in the same cycle.
 
 ``run.fatal`` moves every state other than FATAL to FATAL in the next cycle,
 also when no run is in progress, and ERROR takes ``run.fatal_code`` with
@@ -180,7 +209,9 @@ Output         High in
 =============  =================================================
 busy           WAIT_DRAIN, ACTIVE, ABORTING, STOPPING
 run_active     ACTIVE, ABORTING, STOPPING
-halt           ABORTING, FATAL
+halt           ABORTING, FATAL, STOPPING after a window change
+engine_idle    no step in the step register, ``addr_idle`` and
+               ``issue_idle`` high
 ev_done        first cycle of DONE or ABORTED
 ev_prog_error  first cycle of PROG_ERROR
 ev_fatal       first cycle of FATAL
@@ -192,46 +223,40 @@ after every earlier step has been taken, and hold until the next START.
 3.2 Drain detection
 -------------------
 
-The engine counts as drained in a cycle in which ``issue_idle`` is high,
-``cmp_busy`` and ``fmap_busy`` are low, no step is presented and no step was
-taken in the two cycles before. STOPPING, ABORTING and PAUSE use the same
-test. The two-cycle window follows from the latency of the stages between
-the sequencer and issue, listed in the table below for a step taken by the
-address map in cycle *t*.
+Each stage between the sequencer and the controller reports its own
+contents, so the sequencer needs no knowledge of their latency. The flags
+are listed in the table below.
 
-=====  ==============================================================
-Cycle  Where the step is
-=====  ==============================================================
-t      accepted by the address map buffer (``ow_eb``)
-t+1    valid at the address map output, taken by the issue buffer when
-       its registered ``in_ready`` is high
-t+2    ``head_valid`` high in issue
-t+3    ``issue_idle`` low, because it is ``drained && !head_valid``
-       registered one cycle late
-=====  ==============================================================
+===============  ==============  ===========================================
+Flag             Source          Low while
+===============  ==============  ===========================================
+``step.valid``   ow_seq          a step is in the step register
+``addr_idle``    ow_addr         a step is in the address map buffer, which
+                                 is the output valid of its ``ow_eb``
+``issue_idle``   ow_issue        a context, ID, write data credit or AR
+                                 entry is in use or a step is in the input
+                                 buffer, registered once
+===============  ==============  ===========================================
 
-When the issue buffer cannot take the step in cycle *t*\ +1, its skid slot is
-full, so ``head_valid`` is already high and ``issue_idle`` is low by cycle
-*t*\ +2. Conversely, ``issue_idle`` high in cycle *c* means that the issue
-buffer was empty in cycle *c*\ -1, which needs the address map output to
-have been empty in cycle *c*\ -2. A step can then only be in either buffer
-in cycle *c* if it was taken in cycle *c*\ -2 or *c*\ -1, and those are
-the cycles that the window covers.
+``issue_idle`` is registered, so it also goes low in the cycle after a step
+is taken into the issue input buffer, before ``head_valid`` can show it. A
+step in transit is therefore always seen by one flag. It is in the step
+register in the cycle of its handshake with the address map, in the address
+map buffer from the next cycle until its handshake with issue, and seen by
+``issue_idle`` from the cycle after that.
+
+``engine_idle`` is the AND of the three, driven on ``run.engine_idle`` for
+the share unit, which releases held windows with it. The engine is drained
+when ``engine_idle`` is high, ``cmp_busy`` and ``fmap_busy`` are low and the
+emit side is idle. STOPPING and ABORTING use this decision, and PAUSE uses it
+without the emit side. All inputs are flops or an AND of flops.
 
 A read return leaves issue in the cycle in which its ID is given back, and
-the free list shows the ID one cycle later. ``issue_idle`` is one further
-cycle late, while the return sits in the address map's decoder register in
-the cycle after it leaves issue, where compare already counts it in
-``cmp_busy``. Compare holds ``cmp_busy`` until its result is taken by the
-failure map, whose input register sets ``fmap_busy``. No cycle is therefore
-left uncovered between issue, the decoder, compare and the failure map.
-
-The argument depends on the address map buffer and the issue input buffer
-being ``ow_eb`` stages and on ``issue_idle`` being registered once. A change
-to either unit must keep the window of ``STEP_HIDDEN_CYCLES`` in
-``ow_seq_pkg`` in step. An ``addr_busy`` flag from the address map in
-``ow_run_if`` would remove the address map from the argument, but the issue
-stages would still need the same window.
+``issue_idle`` is low until the free list shows the ID. The return is in the
+address map's decoder register in the next cycle, where compare counts it in
+``cmp_busy``, and compare holds ``cmp_busy`` until the failure map's input
+register sets ``fmap_busy``. No cycle is left uncovered between issue, the
+decoder, compare and the failure map.
 
 3.3 Abort and fatal errors
 --------------------------
@@ -239,6 +264,27 @@ stages would still need the same window.
 Outside ACTIVE the emit side loads no descriptor and stops walking. A step
 already presented stays valid until it is taken, so the step channel keeps
 persistency. Issue takes and drops it while ``halt`` is high.
+
+3.4 Windows in use
+------------------
+
+The emit side keeps a mask of the windows in use. When an element or hammer
+starts, its ``hits`` are added to the mask, or replace it when the pass is
+fenced. A fenced pass whose ``hits`` leave out a marked window waits for
+``engine_idle`` before it starts, so the replaced windows are released only
+once every op of the earlier passes has its response. When the old mask lies
+within the new ``hits`` the fence is left to issue and the pass starts at
+once, so a run inside one window keeps its rate. The mask is cleared at
+START and in every state other than ACTIVE, STOPPING and ABORTING, which is
+the end of the run and the end of an abort.
+
+In ACTIVE a ``cfg.window_commit`` pulse whose ``cfg.window_changed`` meets
+the mask stops the run (section 3.1). The mask used here includes the
+windows of an element or hammer that starts in the cycle of the pulse,
+because that start was checked against the old set. Such a start is only
+possible when the pulse announces no new window. ERROR_INDEX is the index
+of the pass started in that cycle, or else of the last element, hammer or
+pause started.
 
 4 Program checks
 ================
@@ -252,9 +298,12 @@ Code  Check
 2     op count 0 or above 6
 4     for each field, first above last or last above the geometry
 5     online or diagnostic mode, and no valid window with the range's rank
-      as both first and last rank, first row at or above the window's
-      first row and last row at or below its last row
+      as both first and last rank and both the first and the last row
+      from the window's first to its last row
 ====  =====================================================================
+
+The code 5 check is made again for a descriptor held at a commit pulse
+(section 2.1).
 
 A HAMMER is checked in the same way. It fails with code 4 when its rank,
 bank group or bank is above the geometry or either row is above the last
@@ -271,7 +320,9 @@ element is checked again at each repeat.
 ==============
 
 The testbench ``dv/tb/ow_seq_tb.sv`` holds a 64-word program store with one
-cycle of read latency and gives every other input a port. The tests in
+cycle of read latency, places ow_addr between the sequencer and the step
+ports under the reset map of the specification, and gives every other input
+a port, ``issue_idle`` among them. The tests in
 ``dv/tests/test_seq.py`` compare every step field with the reference model
 ``dv/models/walk_model.py``, which was written from the interface
 specification sections 6 and 10.1. The step output sees random backpressure.
@@ -294,9 +345,10 @@ program_errors                 every code 1 to 5 and its index, hammer range
 abort_mid_element              abort under backpressure, then a new run
 offline_start_waits_for_drain  WAIT_DRAIN until ``mission_drained``
 stopping_waits_for_idle        STOPPING held by issue, compare and failure map
-drain_follows_issue            ``issue_idle`` low only three cycles after each
-                               step, DONE two cycles after issue goes idle,
-                               PAUSE counted from the last op
+drain_follows_issue            ``issue_idle`` low from the cycle after each
+                               step leaves the address map, DONE within two
+                               cycles after issue goes idle, PAUSE counted
+                               from the last op
 fatal_stops_at_once            fatal in mid-run, START ignored after it
 diagnostic_loop                repeats and iterations, opcode and window errors
 step_rate                      one step a cycle in a pass, at most two cycles
@@ -306,6 +358,21 @@ reset_mid_run                  reset in mid-element, START in the first cycle
 abort_while_waiting            ABORT in WAIT_DRAIN and in STOPPING
 random_programs                25 random programs with loops, hammer, pause and
                                an occasional broken instruction
+window_change_stop             ERROR 9 at the running instruction with
+                               ``halt``, no stop for a window not in use
+window_change_same_cycle       a start in the cycle of a pulse that removes
+                               its window gives ERROR 9, no start in the
+                               cycle of a pulse with a new window
+window_added_before_start      a code 5 element turned back by a commit that
+                               adds its window before it is reached
+window_recheck_before_start    a held descriptor checked again: still inside,
+                               moved to another window, or ERROR 5
+start_held_by_drain            STATE 1 while a drain runs after START, no
+                               element or hammer started during a drain
+diagnostic_windows             repeats fenced only with a write, a change of
+                               another window ignored, ERROR 9 at DIAG
+drain_sees_address_map         STOPPING held while a step sits in the address
+                               map buffer and issue is idle
 =============================  =================================================
 
 The step comparison covers the ops up to ``op_count``. The specification
@@ -313,8 +380,12 @@ defines the ops of an element but not the step fields, so ops past the count
 being zero is a rule of this design. It is checked by ``a_step_element`` and
 not by the model comparison.
 
-The two-cycle bound of drain_follows_issue comes from section 3.2 and not
-from the specification, which gives no drain latency.
+The bound of drain_follows_issue comes from section 3.2 and not from the
+specification, which gives no drain latency. The same-cycle rule of
+window_change_same_cycle, the recheck of window_recheck_before_start and the
+release of windows in use at a drained fenced start are rules of this design.
+The ow_addr tests in ``dv/tests/test_addr.py`` include idle_flag, which
+compares ``addr_idle`` with a count of the steps held under backpressure.
 
 The bound checker ``ow_seq_chk`` holds the assertions in the table below.
 
@@ -322,7 +393,8 @@ The bound checker ``ow_seq_chk`` holds the assertions in the table below.
 Assertion            Check
 ===================  ======================================================
 u_step, u_pass       persistency of the step channel and of the pass
-                     register, outside the START that flushes it
+                     register, outside the START that flushes it and the
+                     recheck after a commit pulse
 a_step_only_active   a new step appears only in ACTIVE
 a_step_ops           op count 1 to 6
 a_hammer_step        hammer steps are single fenced reads of column 0
@@ -343,4 +415,19 @@ a_ev_*               every event enters its state
 a_fatal_sticky       FATAL holds until reset
 a_abort_idle         ABORT while not busy changes nothing
 a_config_stable      mode, DIAG, geometry and ranges stable while busy
+a_no_start_in_drain  no element or hammer taken while ``drain_busy``
+a_fenced_drained     a fenced start that releases windows only with
+                     ``engine_idle``
+a_engine_idle        ``engine_idle`` only with every stage empty
+a_wait_drain         no move to ACTIVE from WAIT_DRAIN during a drain
+a_end_drained        DONE, ABORTED and PROG_ERROR entered only when drained
+a_window_stop        a commit that changes a window in use in ACTIVE leads
+                     to STOPPING with ERROR 9 and ``halt``
+a_window_stop_halts  ``halt`` throughout STOPPING after a window change
+a_in_use_released    no window in use after the run
+a_in_use_marked      a started pass marks its ``hits``
 ===================  ======================================================
+
+The bound checker ``ow_addr_chk`` also holds a_idle_after_take,
+a_idle_empty and a_busy_holds_step, which tie ``addr_idle`` to the step
+buffer.

@@ -40,6 +40,8 @@ module ow_regs_tb
     output logic [                  ROW_W-1:0] cfg_bitmap_row_first,
     output logic [$bits(window_t)*WINDOWS-1:0] cfg_windows,
     output logic                               cfg_window_commit,
+    output logic [                WINDOWS-1:0] cfg_window_changed,
+    output logic [                WINDOWS-1:0] cfg_window_new,
 
     // Program read port
     input  logic [PROG_IDX_W-1:0] prog_rd_addr,
@@ -67,6 +69,7 @@ module ow_regs_tb
     input  logic                  share_ev_violation,
     input  logic                  share_drain_busy,
     input  logic [   WINDOWS-1:0] share_windows_closed,
+    input  logic                  share_bist_outstanding,
 
     // Failure map
     output logic                  fmap_rd_req,
@@ -130,6 +133,8 @@ module ow_regs_tb
   assign cfg_bitmap_row_first        = cfg.bitmap_row_first;
   assign cfg_windows                 = cfg.windows;
   assign cfg_window_commit           = cfg.window_commit;
+  assign cfg_window_changed          = cfg.window_changed;
+  assign cfg_window_new              = cfg.window_new;
 
   // ==========================================================================
   // Unit sides
@@ -157,6 +162,7 @@ module ow_regs_tb
   assign share_ctl.ev_violation      = share_ev_violation;
   assign share_ctl.drain_busy        = share_drain_busy;
   assign share_ctl.windows_closed    = share_windows_closed;
+  assign share_ctl.bist_outstanding  = share_bist_outstanding;
 
   assign fmap_rd_req                 = fmap_ctl.rd_req;
   assign fmap_rd_addr                = fmap_ctl.rd_addr;

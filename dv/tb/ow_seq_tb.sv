@@ -1,5 +1,5 @@
 // ============================================================================
-// ow_seq_tb.sv : flat-port wrapper of the sequencer
+// ow_seq_tb.sv : sequencer and address map with flat ports
 // ============================================================================
 
 module ow_seq_tb
@@ -13,6 +13,10 @@ module ow_seq_tb
     input  logic [      $bits(geometry_t)-1:0] geometry,
     input  logic [  RANGES*$bits(range_t)-1:0] ranges,
     input  logic [WINDOWS*$bits(window_t)-1:0] windows,
+    input  logic                               window_commit,
+    input  logic [                WINDOWS-1:0] window_changed,
+    input  logic [                WINDOWS-1:0] window_new,
+    input  logic [           $bits(map_t)-1:0] map,
     // Program store
     input  logic                               prog_we,
     input  logic [             PROG_IDX_W-1:0] prog_waddr,
@@ -33,12 +37,16 @@ module ow_seq_tb
     input  logic                               cmp_busy,
     input  logic                               fmap_busy,
     input  logic                               mission_drained,
+    input  logic                               drain_busy,
     input  logic                               fatal,
     input  logic [                        3:0] fatal_code,
     output logic                               run_start,
     output logic                               run_active,
     output logic                               halt,
-    // Steps
+    output logic                               engine_idle,
+    output logic                               addr_idle,
+    output logic [                WINDOWS-1:0] in_use,
+    // Steps after the address map
     output logic                               step_valid,
     input  logic                               step_ready,
     output logic [          $bits(phys_t)-1:0] step_phys,
@@ -56,7 +64,11 @@ module ow_seq_tb
   ow_prog_if prog ();
   ow_seq_ctl_if ctl ();
   ow_run_if run ();
+  ow_step_if walk_bus ();
   ow_step_if step_bus ();
+  ow_rret_if ret_in_bus ();
+  ow_rdec_if ret_out_bus ();
+  ow_fwdec_if fw_bus ();
 
   // ==========================================================================
   // Configuration
@@ -66,7 +78,7 @@ module ow_seq_tb
   assign cfg.bg_word          = '0;
   assign cfg.geometry         = geometry_t'(geometry);
   assign cfg.ranges           = ranges;
-  assign cfg.map              = '0;
+  assign cfg.map              = map;
   assign cfg.diag_index       = diag_index;
   assign cfg.weight_tm        = '0;
   assign cfg.weight_cpu       = '0;
@@ -77,7 +89,9 @@ module ow_seq_tb
   assign cfg.bitmap_rank      = '0;
   assign cfg.bitmap_row_first = '0;
   assign cfg.windows          = windows;
-  assign cfg.window_commit    = 1'b0;
+  assign cfg.window_commit    = window_commit;
+  assign cfg.window_changed   = window_changed;
+  assign cfg.window_new       = window_new;
 
   // ==========================================================================
   // Program store
@@ -111,12 +125,16 @@ module ow_seq_tb
   assign run.cmp_busy        = cmp_busy;
   assign run.fmap_busy       = fmap_busy;
   assign run.mission_drained = mission_drained;
+  assign run.drain_busy      = drain_busy;
   assign run.fatal           = fatal;
   assign run.fatal_code      = error_e'(fatal_code);
 
   assign run_start           = run.run_start;
   assign run_active          = run.run_active;
   assign halt                = run.halt;
+  assign engine_idle         = run.engine_idle;
+  assign addr_idle           = run.addr_idle;
+  assign in_use              = u_seq.u_emit.in_use_q;
 
   // ==========================================================================
   // Steps
@@ -134,7 +152,7 @@ module ow_seq_tb
   assign step_row_order      = step_bus.step.row_order;
 
   // ==========================================================================
-  // Unit
+  // Units
   // ==========================================================================
   ow_seq u_seq (
       .clk  (clk),
@@ -143,7 +161,25 @@ module ow_seq_tb
       .prog (prog.seq),
       .ctl  (ctl.seq),
       .run  (run.seq),
-      .step (step_bus.source)
+      .step (walk_bus.source)
+  );
+
+  // Returns and firewall lanes are not used here
+  assign ret_in_bus.valid  = 1'b0;
+  assign ret_in_bus.ret    = '0;
+  assign ret_out_bus.ready = 1'b1;
+  assign fw_bus.addr       = '0;
+
+  ow_addr u_addr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg.unit),
+      .step_in (walk_bus.sink),
+      .step_out(step_bus.source),
+      .ret_in  (ret_in_bus.sink),
+      .ret_out (ret_out_bus.source),
+      .fwdec   (fw_bus.map),
+      .run     (run.addr)
   );
 
 endmodule

@@ -245,3 +245,42 @@ async def reset_mid_stream(dut):
         await ReadOnly()
         assert int(dut.step_out_valid.value) == 0, "a step from before the reset"
         assert int(dut.ret_out_valid.value) == 0
+
+
+@cocotb.test()
+async def idle_flag(dut):
+    """addr_idle is low from the cycle after a step is taken until the last
+    step leaves, with both buffer slots full under backpressure."""
+    rng = random.Random(104)
+    await bench_up(dut, RESET_MAP)
+    held = 0
+    taken_before = False
+    current = None
+    for cycle in range(400):
+        await FallingEdge(dut.clk)
+        if current is None and rng.random() < 0.5:
+            current = rng.getrandbits(STEP_W)
+        valid = int(current is not None)
+        ready = int(rng.random() < (0.1 if cycle % 100 < 50 else 0.8))
+        dut.step_in_valid.value = valid
+        dut.step_in.value = current or 0
+        dut.step_out_ready.value = ready
+        await ReadOnly()
+        assert int(dut.addr_idle.value) == int(held == 0), \
+            "cycle %d: addr_idle %d with %d steps held" % (
+                cycle, int(dut.addr_idle.value), held)
+        if taken_before:
+            assert int(dut.addr_idle.value) == 0, "idle right after a step was taken"
+        took = valid and int(dut.step_in_ready.value)
+        if took:
+            current = None
+        left = int(dut.step_out_valid.value) and ready
+        held += int(bool(took)) - int(bool(left))
+        assert 0 <= held <= 2
+        taken_before = bool(took)
+    await FallingEdge(dut.clk)
+    dut.step_in_valid.value = 0
+    dut.step_out_ready.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    assert int(dut.addr_idle.value) == 1

@@ -67,7 +67,7 @@ RW_REGISTERS = [
     (GEOM_ROW, 0x1FFFF, 0x1FFFF, True),
     (GEOM_BANK, 0x3337F, 0x3337F, True),
     (PORT_WEIGHT, 0x707, 0x101, False),
-    (SHARE, 0xFF, 0x0, False),
+    (SHARE, 0xFF, 0x0, True),
     (STORM, 0xFFFFFF, 0x0, True),
     (BITMAP_BASE, 0x301FFFF, 0x0, True),
 ]
@@ -157,7 +157,8 @@ class RegsBench:
                      "share_ev_stray", "share_ev_outside",
                      "share_violation_count", "share_violation_addr",
                      "share_ev_violation", "share_drain_busy",
-                     "share_windows_closed", "fmap_rd_ack", "fmap_rd_data",
+                     "share_windows_closed", "share_bist_outstanding",
+                     "fmap_rd_ack", "fmap_rd_data",
                      "fmap_log_full", "fmap_bitmap_overflow",
                      "fmap_classify_busy", "fmap_ev_log_full",
                      "fmap_ev_write_error", "fmap_ev_bitmap_overflow"]:
@@ -189,6 +190,8 @@ class RegsBench:
                 bist_rst_n=int(d.bist_rst_n.value),
                 classify=int(d.fmap_classify.value),
                 commit=int(d.cfg_window_commit.value),
+                changed=int(d.cfg_window_changed.value),
+                new=int(d.cfg_window_new.value),
                 windows=int(d.cfg_windows.value),
                 pready=int(d.pready.value),
                 access=int(d.psel.value) & int(d.penable.value),
@@ -450,8 +453,9 @@ async def test_status_sources(dut):
         assert await bench.read(STATUS) == expected
         assert await bench.read(STRAY_COUNT) == stray
         assert await bench.read(VIOL_COUNT) == viol
-        assert await bench.read(VIOL_ADDR_LO) == viol_addr & 0xFFFFFFFF
-        assert await bench.read(VIOL_ADDR_HI) == viol_addr >> 32
+        # VIOL_ADDR is captured at a violation event only
+        assert await bench.read(VIOL_ADDR_LO) == 0
+        assert await bench.read(VIOL_ADDR_HI) == 0
         assert await bench.read(WINDOW_STATUS) == closed << 4 | bits["share_drain_busy"] << 8
 
 
@@ -517,15 +521,20 @@ async def test_pslverr(dut):
     await bench.wait(2)
     assert bench.since(mark, "classify").count(1) == 1, "CLASSIFY refused while free"
 
-    # START in online and diagnostic mode
+    # START in online and diagnostic mode is refused with SHARE 0 and
+    # accepted otherwise
     for mode in (MODE_ONLINE, MODE_DIAG):
         await bench.write(MODE, mode)
+        await bench.write(SHARE, 0)
         mark = bench.mark()
         await bench.write(CTRL, START, error=True)
-        await bench.write(CTRL, START | SOFT_RESET, error=True)
         await bench.wait(2)
-        assert sum(bench.since(mark, "start")) == 0, f"START passed in mode {mode}"
-        assert sum(bench.since(mark, "soft_reset")) == 0, f"refused write reset in mode {mode}"
+        assert sum(bench.since(mark, "start")) == 0, f"START with SHARE 0 in mode {mode}"
+        await bench.write(SHARE, 1)
+        await bench.write(CTRL, START)
+        await bench.wait(2)
+        assert bench.since(mark, "start").count(1) == 1, f"START refused in mode {mode}"
+    await bench.write(SHARE, 0)
 
     # START while STATE is fatal, also when offline and not busy
     await bench.write(MODE, MODE_OFFLINE)
@@ -537,7 +546,8 @@ async def test_pslverr(dut):
     await bench.write(CTRL, ABORT)
     dut.seq_state.value = 4
 
-    # MAP while a window of the active set is valid, shadow windows do not count
+    # MAP while a window of the active set is valid, shadow windows do not
+    # count. Pending and held windows are covered by test_map_mode_locks.
     words = map_words(RESET_SELECTS)
     await bench.write(WINDOW_BASE + 16 * 2, 1 | 2 << 4)
     await bench.write(MAP_BASE + 4, words[1] ^ 0x01)
@@ -775,8 +785,8 @@ async def test_window_commit(dut):
         commits = bench.since(mark, "commit")
         assert commits.count(1) == 1, "commit pulse count"
         edge = commits.index(1)
-        assert all(s == active for s in seen[:edge]), "windows moved before the pulse"
-        assert all(s == shadow for s in seen[edge:]), "windows not all new with the pulse"
+        assert all(s == active for s in seen[:edge + 1]), "windows moved before the pulse ended"
+        assert all(s == shadow for s in seen[edge + 1:]), "windows not all new after the pulse"
         active = shadow
         valid_bits = sum(w["valid"] << i for i, w in enumerate(active))
         assert await bench.read(WINDOW_STATUS) & 0xF == valid_bits
@@ -964,3 +974,276 @@ async def test_reset_mid_traffic(dut):
     await RisingEdge(dut.clk)
     assert await bench.read(SEED_LO) == 0
     assert await bench.read(MODE) == 1
+
+
+# -----------------------------------------------------------------------------
+# Window sets, locks and violation address
+# -----------------------------------------------------------------------------
+NO_WINDOW = dict(valid=0, rank=0, first=0, last=0)
+
+
+def window(rank, first, last, valid=1):
+    return dict(valid=valid, rank=rank, first=first, last=last)
+
+
+def changed_mask(old, new):
+    # A window changes when it was valid and any field differs
+    return sum(1 << w for w in range(4) if old[w]["valid"] and old[w] != new[w])
+
+
+def new_mask(old, new):
+    changed = changed_mask(old, new)
+    return sum(1 << w for w in range(4)
+               if new[w]["valid"] and (not old[w]["valid"] or changed >> w & 1))
+
+
+async def write_shadow(bench, windows):
+    for w, item in enumerate(windows):
+        base = WINDOW_BASE + 16 * w
+        await bench.write(base, item["valid"] | item["rank"] << 4)
+        await bench.write(base + 4, item["first"])
+        await bench.write(base + 8, item["last"])
+
+
+def active(dut):
+    return unpack_windows(int(dut.cfg_windows.value))
+
+
+async def release_and_expect(bench, name, value, old, new):
+    """Drives a blocking input to its free value at a falling edge. The
+    pending set is taken in that cycle, announced by the pulse and both masks
+    in the next, and active in the one after."""
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    getattr(dut, name).value = value
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
+    assert int(dut.cfg_window_commit.value) == 1, "no pulse after the release"
+    assert active(dut) == old, "set active with its pulse"
+    assert int(dut.cfg_window_changed.value) == changed_mask(old, new)
+    assert int(dut.cfg_window_new.value) == new_mask(old, new)
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
+    assert active(dut) == new, "pending set not active after its pulse"
+    assert int(dut.cfg_window_commit.value) == 0, "pulse longer than a cycle"
+    assert int(dut.cfg_window_changed.value) == 0 and int(dut.cfg_window_new.value) == 0
+
+
+async def commit_now(bench, old, new):
+    """A commit with nothing blocking: announced in the cycle after the write
+    and active in the second cycle after it."""
+    mark = bench.mark()
+    await bench.write(WINDOW_COMMIT, 0)
+    await bench.wait(3)
+    pulses = bench.since(mark, "commit")
+    assert pulses.count(1) == 1, "commit pulse count"
+    edge = pulses.index(1)
+    completed = [n for n, c in enumerate(bench.cycles[mark:]) if c["access"] and c["pready"]]
+    assert edge == completed[-1] + 1, "pulse not in the cycle after the access phase"
+    cycle = bench.cycles[mark + edge]
+    assert unpack_windows(cycle["windows"]) == old
+    assert unpack_windows(bench.cycles[mark + edge + 1]["windows"]) == new
+    assert cycle["changed"] == changed_mask(old, new)
+    assert cycle["new"] == new_mask(old, new)
+
+
+@cocotb.test()
+async def test_window_pending(dut):
+    """A commit waits as the pending set while a drain runs or a window it
+    changes is held, takes the shadow at its write and is replaced by a later
+    commit"""
+    bench = await new_bench(dut)
+    set_a = [window(0, 10, 20), window(1, 0, 5), NO_WINDOW, NO_WINDOW]
+    await write_shadow(bench, set_a)
+    await commit_now(bench, [NO_WINDOW] * 4, set_a)
+
+    # Held by a drain, later shadow writes do not reach it
+    dut.share_drain_busy.value = 1
+    set_b = [window(0, 10, 30), window(1, 0, 5), window(2, 7, 7), NO_WINDOW]
+    await write_shadow(bench, set_b)
+    mark = bench.mark()
+    await bench.write(WINDOW_COMMIT, 0)
+    set_c = [window(3, 1, 2), NO_WINDOW, NO_WINDOW, window(1, 9, 9)]
+    await write_shadow(bench, set_c)
+    await bench.wait(5)
+    assert sum(bench.since(mark, "commit")) == 0, "pulse during a drain"
+    assert active(dut) == set_a
+    assert await bench.read(WINDOW_STATUS) == 0b0011 | 1 << 8 | 1 << 9
+    assert (await bench.read(STATUS)) >> 22 & 1 == 1
+    await release_and_expect(bench, "share_drain_busy", 0, set_a, set_b)
+    assert await bench.read(WINDOW_STATUS) == 0b0111
+    assert await bench.read(WINDOW_BASE) == 1 | 3 << 4, "shadow lost its later writes"
+
+    # Held by a held window that the set changes
+    old = set_b
+    dut.share_windows_closed.value = 0b0001
+    await write_shadow(bench, [window(0, 10, 40)] + old[1:])
+    mark = bench.mark()
+    await bench.write(WINDOW_COMMIT, 0)
+    await bench.wait(5)
+    assert sum(bench.since(mark, "commit")) == 0, "pulse over a held window"
+    assert await bench.read(WINDOW_STATUS) == 0b0111 | 0b0001 << 4 | 1 << 9
+    await release_and_expect(bench, "share_windows_closed", 0, old,
+                             [window(0, 10, 40)] + old[1:])
+    old = [window(0, 10, 40)] + old[1:]
+
+    # A hold on a window the set leaves alone does not block it
+    dut.share_windows_closed.value = 0b0001
+    new = old[:3] + [window(2, 50, 60)]
+    await write_shadow(bench, new)
+    await commit_now(bench, old, new)
+    dut.share_windows_closed.value = 0
+    old = new
+
+    # A later commit replaces the pending set, one pulse for both
+    dut.share_drain_busy.value = 1
+    first = [NO_WINDOW] + old[1:]
+    await write_shadow(bench, first)
+    mark = bench.mark()
+    await bench.write(WINDOW_COMMIT, 0)
+    second = [window(1, 100, 200)] + old[1:3] + [NO_WINDOW]
+    await write_shadow(bench, second)
+    await bench.write(WINDOW_COMMIT, 0)
+    await bench.wait(3)
+    assert await bench.read(WINDOW_STATUS) >> 9 & 1 == 1
+    await release_and_expect(bench, "share_drain_busy", 0, old, second)
+    await bench.wait(3)
+    assert bench.since(mark, "commit").count(1) == 1, "replaced set also activated"
+    assert await bench.read(WINDOW_STATUS) >> 9 & 1 == 0
+
+    # A block reset clears every set
+    await bench.reset()
+    assert active(dut) == [NO_WINDOW] * 4
+    assert await bench.read(WINDOW_STATUS) == 0
+    assert await bench.read(WINDOW_BASE) == 0
+
+
+@cocotb.test()
+async def test_commit_map_check(dut):
+    """A commit with a valid shadow window under a failing map is refused with
+    PSLVERR and IRQ MAP_ERROR and changes nothing"""
+    bench = await new_bench(dut)
+    words = map_words(RESET_SELECTS)
+    set_a = [window(0, 0, 100)] + [NO_WINDOW] * 3
+
+    # Column bit 0 on AXI bit 5, below the lowest legal select
+    await bench.write(MAP_BASE, words[0] & ~0x3F | 5)
+    await write_shadow(bench, set_a)
+    mark = bench.mark()
+    await bench.write(WINDOW_COMMIT, 0, error=True)
+    await bench.wait(3)
+    assert sum(bench.since(mark, "commit")) == 0
+    assert active(dut) == [NO_WINDOW] * 4
+    assert await bench.read(WINDOW_STATUS) == 0, "refused commit left a pending set"
+    assert await bench.read(IRQ_STATUS) == 1 << IRQ_MAP_ERROR
+    assert (await bench.read(STATUS)) >> 8 & 0xF == 0, "refused commit set STATUS.ERROR"
+
+    # Refused while draining as well, and the pending set is not replaced
+    await bench.write(IRQ_STATUS, 0xFF)
+    dut.share_drain_busy.value = 1
+    await bench.write(WINDOW_COMMIT, 0, error=True)
+    await bench.wait(2)
+    assert await bench.read(WINDOW_STATUS) == 1 << 8
+    assert await bench.read(IRQ_STATUS) == 1 << IRQ_MAP_ERROR
+    await bench.write(IRQ_STATUS, 0xFF)
+    dut.share_drain_busy.value = 0
+
+    # No valid shadow window: accepted under the same map
+    await write_shadow(bench, [window(0, 0, 100, valid=0)] + [NO_WINDOW] * 3)
+    await commit_now(bench, [NO_WINDOW] * 4, [window(0, 0, 100, valid=0)] + [NO_WINDOW] * 3)
+    assert await bench.read(IRQ_STATUS) == 0
+
+    # Legal map again: the valid set commits
+    await bench.write(MAP_BASE, words[0])
+    await write_shadow(bench, set_a)
+    await commit_now(bench, [window(0, 0, 100, valid=0)] + [NO_WINDOW] * 3, set_a)
+    assert await bench.read(IRQ_STATUS) == 0
+
+
+@cocotb.test()
+async def test_map_mode_locks(dut):
+    """MAP is locked by valid active or pending windows and by held windows,
+    MODE by a soft reset in progress and by outstanding BIST requests"""
+    bench = await new_bench(dut)
+    words = map_words(RESET_SELECTS)
+    probe = words[2] ^ 0x01
+
+    async def map_open(expected):
+        await bench.write(MAP_BASE + 8, probe, error=not expected)
+        value = await bench.read(MAP_BASE + 8)
+        assert value == (probe if expected else words[2])
+        if expected:
+            await bench.write(MAP_BASE + 8, words[2])
+
+    await map_open(True)
+
+    # Pending set with a valid window
+    dut.share_drain_busy.value = 1
+    set_a = [NO_WINDOW, window(2, 3, 4), NO_WINDOW, NO_WINDOW]
+    await write_shadow(bench, set_a)
+    await bench.write(WINDOW_COMMIT, 0)
+    assert await bench.read(WINDOW_STATUS) == 1 << 8 | 1 << 9
+    await map_open(False)
+
+    # A pending set without a valid window does not lock it
+    await write_shadow(bench, [NO_WINDOW] * 4)
+    await bench.write(WINDOW_COMMIT, 0)
+    await map_open(True)
+
+    # Active set with a valid window
+    await write_shadow(bench, set_a)
+    await bench.write(WINDOW_COMMIT, 0)
+    await release_and_expect(bench, "share_drain_busy", 0, [NO_WINDOW] * 4, set_a)
+    await map_open(False)
+
+    # Held window only
+    await write_shadow(bench, [NO_WINDOW] * 4)
+    dut.share_windows_closed.value = 0b0100
+    await commit_now(bench, set_a, [NO_WINDOW] * 4)
+    await map_open(False)
+    dut.share_windows_closed.value = 0
+    await bench.wait(1)
+    await map_open(True)
+
+    # MODE
+    for name in ("share_soft_reset_busy", "share_bist_outstanding"):
+        getattr(dut, name).value = 1
+        await bench.wait(1)
+        await bench.write(MODE, MODE_DIAG, error=True)
+        assert await bench.read(MODE) == MODE_ONLINE, name
+        getattr(dut, name).value = 0
+        await bench.wait(1)
+    await bench.write(MODE, MODE_DIAG)
+    assert await bench.read(MODE) == MODE_DIAG
+
+
+@cocotb.test()
+async def test_violation_address(dut):
+    """VIOL_ADDR takes the refused address only when IRQ VIOLATION was clear"""
+    bench = await new_bench(dut)
+    addresses = [0x12_3456_7890, 0xAB_CDEF_0123, 0x00_0000_4040, 0xFF_FFFF_FFC0]
+
+    async def violation(address):
+        await FallingEdge(dut.clk)
+        dut.share_violation_addr.value = address
+        dut.share_ev_violation.value = 1
+        await FallingEdge(dut.clk)
+        dut.share_ev_violation.value = 0
+        dut.share_violation_addr.value = address ^ 0xFF_FFFF_FFFF
+
+    async def viol_addr():
+        return await bench.read(VIOL_ADDR_HI) << 32 | await bench.read(VIOL_ADDR_LO)
+
+    await violation(addresses[0])
+    assert await viol_addr() == addresses[0]
+    assert await bench.read(IRQ_STATUS) == 1 << IRQ_VIOLATION
+    await violation(addresses[1])
+    assert await viol_addr() == addresses[0], "taken while VIOLATION was set"
+    await bench.write(IRQ_STATUS, 1 << IRQ_VIOLATION)
+    await bench.wait(3)
+    assert await viol_addr() == addresses[0], "taken without an event"
+    await violation(addresses[2])
+    assert await viol_addr() == addresses[2]
+    await bench.write(IRQ_STATUS, 1 << IRQ_VIOLATION)
+    await violation(addresses[3])
+    assert await viol_addr() == addresses[3]

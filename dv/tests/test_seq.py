@@ -21,9 +21,29 @@ GEOMETRY_FULL = {"col": 127, "row": 0x1FFFF, "ba": 3, "bg": 3, "rank": 3}
 ZERO = {name: 0 for name in wm.FIELDS}
 CYCLE_LIMIT = 20000
 
-# Cycles from a step handshake to issue_idle low, at the latest: address map
-# buffer, issue input buffer and the register on issue_idle
-ISSUE_IDLE_DROP = 3
+# Cycles from a step handshake at the address map output to issue_idle low:
+# the register on issue_idle, which sees the handshake itself
+ISSUE_IDLE_DROP = 1
+
+# Steps that can still leave the address map after a stop: the sequencer's
+# step register and the two slots of the address map buffer
+STEPS_IN_FLIGHT = 3
+
+# Reset address map of the interface specification, physical bit -> AXI bit
+RESET_SELECTS = ([6 + c for c in range(7)] + [17 + r for r in range(17)]
+                 + [15, 16] + [13, 14] + [34, 35])
+
+
+def pack_map(selects):
+    return sum(sel << (6 * bit) for bit, sel in enumerate(selects))
+
+
+def encode(selects, phys):
+    addr = 0
+    for bit, sel in enumerate(selects):
+        if (phys >> bit) & 1:
+            addr |= 1 << sel
+    return addr
 
 
 def span(col=(0, 0), row=(0, 0), ba=(0, 0), bg=(0, 0), rank=(0, 0)):
@@ -75,8 +95,10 @@ class Bench:
         for name in ("mode", "diag_index", "geometry", "ranges", "windows",
                      "prog_we", "prog_waddr", "prog_wdata", "cmd_start",
                      "cmd_abort", "cmp_busy", "fmap_busy", "fatal",
-                     "fatal_code", "step_ready"):
+                     "fatal_code", "step_ready", "window_commit",
+                     "window_changed", "window_new", "drain_busy"):
             getattr(dut, name).value = 0
+        dut.map.value = pack_map(RESET_SELECTS)
         dut.issue_idle.value = 1
         dut.mission_drained.value = 1
         for _ in range(3):
@@ -136,7 +158,9 @@ class Bench:
         ops_word = int(dut.step_ops.value)
         ops = [((ops_word >> (2 * k)) & 1, (ops_word >> (2 * k + 1)) & 1)
                for k in range(count)]
-        assert int(dut.step_addr.value) == 0, "step address not zero"
+        phys = int(dut.step_phys.value)
+        assert int(dut.step_addr.value) == encode(RESET_SELECTS, phys), \
+            "step address not the encoded physical address"
         return {
             "phys": int(dut.step_phys.value),
             "ops": ops,
@@ -499,7 +523,7 @@ async def abort_mid_element(dut):
         assert int(dut.state.value) == ST_ABORTING
         assert int(dut.halt.value) == 1
         assert int(dut.busy.value) == 1
-    assert len(bench.steps) <= taken + 1, "new steps after abort"
+    assert len(bench.steps) <= taken + STEPS_IN_FLIGHT, "new steps after abort"
     bench.hold_busy = 0
     state = await bench.wait_final()
     assert state == ST_ABORTED
@@ -592,7 +616,7 @@ async def fatal_stops_at_once(dut):
     assert int(dut.error.value) == 7
     for _ in range(100):
         await FallingEdge(dut.clk)
-    assert len(bench.steps) <= taken + 1
+    assert len(bench.steps) <= taken + STEPS_IN_FLIGHT
     await bench.pulse("cmd_start")
     for _ in range(20):
         await FallingEdge(dut.clk)
@@ -814,3 +838,291 @@ async def random_programs(dut):
         expected = wm.run_program(program, cfg)
         state = await bench.run(program, cfg)
         bench.check_outcome(state, expected, "program %d" % trial)
+
+
+# ============================================================================
+# Windows, drain and the window-change stop
+# ============================================================================
+ERR_WINDOW, ERR_WINDOW_CHANGE = 5, 9
+NO_WINDOW = (0, 0, 0, 0)
+
+
+async def commit(bench, windows, changed, new, release_drain=False):
+    """One commit as the registers drive it: the pulse and both masks
+    announce the set, which is active from the next cycle."""
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    dut.window_commit.value = 1
+    dut.window_changed.value = changed
+    dut.window_new.value = new
+    if release_drain:
+        dut.drain_busy.value = 0
+    await FallingEdge(dut.clk)
+    dut.windows.value = pack_windows(windows)
+    dut.window_commit.value = 0
+    dut.window_changed.value = 0
+    dut.window_new.value = 0
+
+
+async def wait_state(bench, state, limit=200):
+    for _ in range(limit):
+        await FallingEdge(bench.dut.clk)
+        if int(bench.dut.state.value) == state:
+            return
+    raise AssertionError("state %d not reached" % state)
+
+
+def count_events(bench, name):
+    return sum(1 for _, n in bench.events if n == name)
+
+
+@cocotb.test()
+async def window_change_stop(dut):
+    """A commit that changes a window in use stops the run with ERROR 9 at
+    the running instruction; a change to another window does not."""
+    bench = await bench_up(dut, 111, ready_chance=0.3)
+    windows = [(1, 0, 0, 100), (1, 1, 0, 100), NO_WINDOW, NO_WINDOW]
+    cfg = small_config([span(col=(0, 127), row=(0, 3)), span(col=(0, 3), rank=(1, 1))],
+                       wm.MODE_ONLINE, windows)
+    program = [wm.element(1, [(0, 0)]), wm.element(0, [(1, 0)]), wm.end()]
+    await bench.load(program, cfg)
+    await bench.pulse("cmd_start")
+    while len(bench.steps) < 30:
+        await FallingEdge(dut.clk)
+
+    # Window 1 held the read-only first element. The write element's fenced
+    # start waited for the engine to drain and released it.
+    moved = [(1, 0, 0, 100), (1, 1, 0, 50), NO_WINDOW, NO_WINDOW]
+    await commit(bench, moved, 0b0010, 0b0010)
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+        assert int(dut.state.value) == ST_ACTIVE, "stopped on a window not in use"
+
+    grown = [(1, 0, 0, 200), (1, 1, 0, 50), NO_WINDOW, NO_WINDOW]
+    await commit(bench, grown, 0b0001, 0b0001)
+    taken = len(bench.steps)
+    assert int(dut.state.value) == ST_STOPPING
+    assert int(dut.halt.value) == 1, "stop after a window change must drop unissued ops"
+    assert int(dut.error.value) == ERR_WINDOW_CHANGE
+    assert int(dut.error_index.value) == 1
+    state = await bench.wait_final()
+    assert state == ST_PROG_ERROR
+    assert int(dut.error.value) == ERR_WINDOW_CHANGE and int(dut.error_index.value) == 1
+    assert count_events(bench, "ev_prog_error") == 1 and count_events(bench, "ev_done") == 0
+    assert len(bench.steps) <= taken + STEPS_IN_FLIGHT, "steps after the stop"
+    expected = wm.run_program(program, cfg).steps
+    compare_steps(bench.steps, expected[:len(bench.steps)], "window change")
+    assert int(dut.in_use.value) == 0, "windows still in use after the run"
+
+
+@cocotb.test()
+async def window_change_same_cycle(dut):
+    """An element may start in the cycle of a pulse that announces no new
+    window. It was checked against the old set, so its windows count as in
+    use in that cycle and a removal of one stops the run. With a new window
+    announced it does not start in that cycle and is checked again."""
+    bench = await bench_up(dut, 112, ready_chance=1.0)
+    windows = [(1, 0, 0, 100), (1, 0, 0, 200), NO_WINDOW, NO_WINDOW]
+    removed = [NO_WINDOW, (1, 0, 0, 200), NO_WINDOW, NO_WINDOW]
+    narrowed = [(1, 0, 0, 50), (1, 0, 0, 200), NO_WINDOW, NO_WINDOW]
+    ranges = [span(col=(0, 7), row=(10, 10))]
+    program = [wm.element(0, [(1, 0)]), wm.end()]
+    for new_set, changed, new in ((removed, 0b0001, 0b0000), (narrowed, 0b0001, 0b0001)):
+        bench.steps = []
+        bench.events = []
+        await FallingEdge(dut.clk)
+        dut.windows.value = pack_windows(windows)
+        cfg = small_config(ranges, wm.MODE_ONLINE, windows)
+        await bench.load(program, cfg)
+        await bench.pulse("cmd_start")
+        await wait_state(bench, ST_ACTIVE)
+        dut.drain_busy.value = 1
+        for _ in range(12):
+            await FallingEdge(dut.clk)
+            assert int(dut.state.value) == ST_ACTIVE
+        assert not bench.steps, "element started during a drain"
+
+        # The drain ends in the cycle of the pulse
+        await commit(bench, new_set, changed, new, release_drain=True)
+        state = await bench.wait_final()
+        if new:
+            after = small_config(ranges, wm.MODE_ONLINE, new_set)
+            bench.check_outcome(state, wm.run_program(program, after), "narrowed")
+        else:
+            assert state == ST_PROG_ERROR
+            assert int(dut.error.value) == ERR_WINDOW_CHANGE
+            assert int(dut.error_index.value) == 0
+            assert len(bench.steps) <= 1, "more than the first step after the stop"
+
+
+@cocotb.test()
+async def window_recheck_before_start(dut):
+    """A checked element that has not started when its window changes is
+    checked again: it runs when the new set still holds its range and
+    fails with ERROR 5 when none does."""
+    bench = await bench_up(dut, 113, ready_chance=1.0)
+    windows = [(1, 0, 0, 100)] + [NO_WINDOW] * 3
+    cfg = small_config([span(col=(0, 7), row=(10, 10))], wm.MODE_ONLINE, windows)
+    program = [wm.element(0, [(1, 0)]), wm.end()]
+    cases = [
+        ("still inside", [(1, 0, 5, 20)] + [NO_WINDOW] * 3, 0b0001, 0b0001, 0),
+        ("moved to window 2", [NO_WINDOW, NO_WINDOW, (1, 0, 0, 10), NO_WINDOW],
+         0b0001, 0b0100, 0),
+        ("removed", [NO_WINDOW] * 4, 0b0001, 0b0000, ERR_WINDOW),
+    ]
+    for label, new_set, changed, new, error in cases:
+        bench.steps = []
+        bench.events = []
+        await FallingEdge(dut.clk)
+        dut.windows.value = pack_windows(windows)
+        await bench.load(program, cfg)
+        await bench.pulse("cmd_start")
+        await wait_state(bench, ST_ACTIVE)
+        dut.drain_busy.value = 1
+        for _ in range(8):
+            await FallingEdge(dut.clk)
+        await commit(bench, new_set, changed, new)
+        await FallingEdge(dut.clk)
+        dut.drain_busy.value = 0
+        state = await bench.wait_final()
+        after = small_config([span(col=(0, 7), row=(10, 10))], wm.MODE_ONLINE, new_set)
+        expected = wm.run_program(program, after)
+        assert expected.error == error, label
+        bench.check_outcome(state, expected, label)
+
+
+@cocotb.test()
+async def start_held_by_drain(dut):
+    """START in online mode waits in STATE 1 while a drain runs, and no
+    element or hammer starts while one runs."""
+    bench = await bench_up(dut, 114, ready_chance=1.0)
+    windows = [(1, 0, 0, 100), (1, 2, 0, 100), NO_WINDOW, NO_WINDOW]
+    cfg = small_config([span(col=(0, 15)), span(col=(0, 3), rank=(2, 2))],
+                       wm.MODE_ONLINE, windows)
+    program = [wm.element(0, [(0, 0)]), wm.hammer(3, 7, 1, 0, 2, 2),
+               wm.element(1, [(1, 0)]), wm.end()]
+    await bench.load(program, cfg)
+    dut.drain_busy.value = 1
+    await bench.pulse("cmd_start")
+    for _ in range(30):
+        await FallingEdge(dut.clk)
+        assert int(dut.state.value) == ST_WAIT
+        assert int(dut.busy.value) == 1 and int(dut.run_active.value) == 0
+    assert not bench.steps
+    dut.drain_busy.value = 0
+
+    # A drain from the first step on: the element under way goes on, the
+    # hammer and the next element wait
+    while not bench.steps:
+        await FallingEdge(dut.clk)
+    dut.drain_busy.value = 1
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+    assert len(bench.steps) == 16, "a pass started during a drain"
+    assert all(step["element"] == 0 for step in bench.steps)
+    assert int(dut.state.value) == ST_ACTIVE
+    dut.drain_busy.value = 0
+    state = await bench.wait_final()
+    bench.check_outcome(state, wm.run_program(program, cfg), "held by drain")
+
+
+@cocotb.test()
+async def diagnostic_windows(dut):
+    """Diagnostic repeats are passes: a read-only element repeats without
+    fence, and a change of its window stops the loop with ERROR 9 at DIAG,
+    while a change of another window does not."""
+    bench = await bench_up(dut, 115, ready_chance=0.9)
+    windows = [(1, 0, 0, 10), (1, 1, 100, 200), NO_WINDOW, NO_WINDOW]
+    for ops in ([(0, 0)], [(0, 0), (1, 1)]):
+        bench.steps = []
+        bench.events = []
+        await FallingEdge(dut.clk)
+        dut.windows.value = pack_windows(windows)
+        cfg = small_config([span(col=(0, 2), row=(120, 121), rank=(1, 1))],
+                           wm.MODE_DIAG, windows, diag_index=5)
+        program = [wm.end()] * 5 + [wm.element(0, ops), wm.end()]
+        await bench.load(program, cfg)
+        await bench.pulse("cmd_start")
+        while len(bench.steps) < 6 * 5:
+            await FallingEdge(dut.clk)
+        await commit(bench, [(1, 0, 0, 20)] + windows[1:], 0b0001, 0b0001)
+        for _ in range(10):
+            await FallingEdge(dut.clk)
+        assert int(dut.state.value) == ST_ACTIVE
+        await commit(bench, [(1, 0, 0, 20), (1, 1, 90, 200), NO_WINDOW, NO_WINDOW],
+                     0b0010, 0b0010)
+        state = await bench.wait_final()
+        assert state == ST_PROG_ERROR, "ops %s: state %d" % (ops, state)
+        assert int(dut.error.value) == ERR_WINDOW_CHANGE
+        assert int(dut.error_index.value) == 5
+        repeats = len(bench.steps) // 6 + 2
+        expected = wm.run_program(program, cfg, diag_repeats=repeats).steps
+        compare_steps(bench.steps, expected[:len(bench.steps)], "diag %s" % (ops,))
+        fences = [step["fence"] for step in bench.steps if step["phys"] ==
+                  bench.steps[0]["phys"]]
+        assert all(fences) if len(ops) == 2 else not any(fences[1:]), \
+            "repeat fences %s" % fences
+
+
+@cocotb.test()
+async def drain_sees_address_map(dut):
+    """A step held in the address map buffer keeps the run in STOPPING when
+    issue goes idle, and engine_idle stays low until it leaves."""
+    bench = await bench_up(dut, 116, ready_chance=0.0)
+    cfg = small_config([span(col=(0, 1))])
+    program = [wm.element(0, [(1, 0)]), wm.end()]
+    await bench.load(program, cfg)
+    bench.hold_busy = 1
+    await bench.pulse("cmd_start")
+    await wait_state(bench, ST_STOPPING)
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+    assert int(dut.step_valid.value) == 1 and int(dut.addr_idle.value) == 0
+
+    # Issue goes idle with both steps still in the address map buffer
+    bench.hold_busy = 0
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.state.value) == ST_STOPPING, "drained with a step in the address map"
+        assert int(dut.engine_idle.value) == 0
+        assert int(dut.addr_idle.value) == 0
+    await FallingEdge(dut.clk)
+
+    # Let the steps go, issue busy for a while after each
+    bench.flight = []
+    bench.ready_chance = 1.0
+    state = await bench.wait_final()
+    bench.check_outcome(state, wm.run_program(program, cfg), "address map drain")
+    done = [cycle for cycle, name in bench.events if name == "ev_done"][0]
+    last_busy = max(high for _, high in bench.flight)
+    assert done > last_busy + 1, "done %d, issue busy until %d" % (done, last_busy)
+
+
+@cocotb.test()
+async def window_added_before_start(dut):
+    """An element checked without a window while the element before it runs
+    starts when a commit adds its window before it is reached, and fails
+    with ERROR 5 without that commit."""
+    bench = await bench_up(dut, 117, ready_chance=0.2)
+    windows = [(1, 0, 0, 100)] + [NO_WINDOW] * 3
+    added = [(1, 0, 0, 100), (1, 1, 40, 60), NO_WINDOW, NO_WINDOW]
+    ranges = [span(col=(0, 63)), span(col=(0, 3), row=(50, 50), rank=(1, 1))]
+    program = [wm.element(0, [(0, 0)]), wm.element(1, [(1, 0)]), wm.end()]
+    for commit_window in (False, True):
+        bench.steps = []
+        bench.events = []
+        await FallingEdge(dut.clk)
+        dut.windows.value = pack_windows(windows)
+        cfg = small_config(ranges, wm.MODE_ONLINE, windows)
+        await bench.load(program, cfg)
+        await bench.pulse("cmd_start")
+        while len(bench.steps) < 8:
+            await FallingEdge(dut.clk)
+        if commit_window:
+            await commit(bench, added, 0b0000, 0b0010)
+        state = await bench.wait_final()
+        final = small_config(ranges, wm.MODE_ONLINE, added if commit_window else windows)
+        expected = wm.run_program(program, final)
+        assert (expected.error == ERR_WINDOW) != commit_window
+        bench.check_outcome(state, expected, "added %s" % commit_window)

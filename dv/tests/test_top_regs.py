@@ -45,6 +45,10 @@ STATE_WAIT_DRAIN = 1
 STATE_RUNNING = 2
 STATE_DONE = 4
 STATE_ABORTED = 5
+STATE_PROG_ERROR = 6
+
+ERROR_OPCODE = 1
+IRQ_PROG_ERROR = 1 << 1
 
 # Reset select of each physical bit: column, row, bank, bank group, rank
 RESET_SELECT = (
@@ -88,7 +92,7 @@ for _n, _word in enumerate(map_words(RESET_SELECT)):
     RW_REGISTERS.append((0x080 + 4 * _n, 0x3F3F3F3F if _n < 7 else 0x3F3F, _word, True))
 RW_REGISTERS += [
     (PORT_WEIGHT, 0x707, 0x101, False),
-    (SHARE, 0xFF, 0, False),
+    (SHARE, 0xFF, 0, True),
     (0x0A8, 0xFFFFFF, 0, True),
     (0x0AC, 0x301FFFF, 0, True),
 ]
@@ -538,6 +542,8 @@ async def start_refused_during_soft_reset(dut):
     status = await regs.status()
     if status & 0xF != STATE_IDLE:
         regs.fail(f"START during SRST_BUSY changed STATE: STATUS 0x{status:08x}")
+    await regs.write(MODE, MODE_ONLINE, error=True)
+    await regs.expect(MODE, MODE_OFFLINE, what="MODE after a write during SRST_BUSY")
 
     # The late response is dropped without a stray count
     controller.hold_on["r"] = False
@@ -562,20 +568,39 @@ async def start_and_map_refusals(dut):
     await regs.load_program([END, END])
     await regs.write(IRQ_ENABLE, 0xFF)
 
-    # START refused in online and diagnostic mode, even with an illegal map
-    for mode in (MODE_ONLINE, MODE_DIAGNOSTIC):
+    # START runs in online and diagnostic mode once SHARE is set. The program
+    # is END only, so the online run ends in done and the diagnostic run stops
+    # with ERROR 1 at DIAG, which holds no element. An illegal map refuses
+    # START in both.
+    outcomes = {MODE_ONLINE: (STATE_DONE, 0, IRQ_DONE),
+                MODE_DIAGNOSTIC: (STATE_PROG_ERROR, ERROR_OPCODE, IRQ_PROG_ERROR)}
+    for mode, (state, error, irq_bit) in outcomes.items():
         await regs.write(MODE, mode)
-        for name, select in (("reset map", RESET_SELECT), ("column select 5", [5] + RESET_SELECT[1:])):
-            for n, word in enumerate(map_words(select)):
-                await regs.write(0x080 + 4 * n, word)
-            await regs.write(CTRL, START, error=True)
-            await ClockCycles(dut.clk, 8)
-            await regs.expect(STATUS, 0, what=f"STATUS after START in mode {mode} with the {name}")
-            await regs.expect(IRQ_STATUS, 0, what=f"IRQ_STATUS after START in mode {mode} with the {name}")
-            if sample(dut.irq) != 0:
-                regs.fail(f"irq high after a refused START in mode {mode} with the {name}")
-    for n, word in enumerate(map_words(RESET_SELECT)):
-        await regs.write(0x080 + 4 * n, word)
+        await regs.write(SHARE, 0)
+        before = await regs.status()
+        await regs.write(CTRL, START, error=True)
+        await ClockCycles(dut.clk, 4)
+        await regs.expect(STATUS, before, what=f"STATUS after START with SHARE 0 in mode {mode}")
+        await regs.write(SHARE, 32)
+        await regs.write(CTRL, START)
+        status = await regs.wait_state({state})
+        if (status >> 8) & 0xF != error or (status >> 16) & 0x3F != 0:
+            regs.fail(f"START in mode {mode}: STATUS 0x{status:08x}, expected ERROR {error} at 0")
+        await regs.expect(IRQ_STATUS, irq_bit, what=f"IRQ_STATUS after the run in mode {mode}")
+        await regs.write(IRQ_STATUS, 0xFF)
+
+        for n, word in enumerate(map_words([5] + RESET_SELECT[1:])):
+            await regs.write(0x080 + 4 * n, word)
+        await regs.write(CTRL, START)
+        await ClockCycles(dut.clk, 8)
+        await regs.expect(STATUS, state | ERROR_MAP << 8,
+                          what=f"STATUS after START in mode {mode} with column select 5")
+        await regs.expect(IRQ_STATUS, IRQ_MAP_ERROR,
+                          what=f"IRQ_STATUS after START in mode {mode} with column select 5")
+        await regs.write(IRQ_STATUS, 0xFF)
+        for n, word in enumerate(map_words(RESET_SELECT)):
+            await regs.write(0x080 + 4 * n, word)
+    await regs.write(SHARE, 0)
 
     # Offline START runs to done
     await regs.write(MODE, MODE_OFFLINE)
@@ -617,17 +642,27 @@ async def start_and_map_refusals(dut):
     await regs.write(0x080, legal[0], error=True)
     await regs.expect(0x080, reset_words[0], what="MAP0 before the removal is committed")
 
-    # Writable again once no window is active
+    # Writable again once no window is active, pending or held
     await regs.write(WINDOW_COMMIT, 1)
     for _ in range(50):
         value = await regs.read(WINDOW_STATUS) or 0
-        if not value & 0x10F:
+        if not value & 0x3FF:
             break
     else:
         regs.fail(f"WINDOW_STATUS 0x{value:03x} after removing window 0")
     for n, word in enumerate(legal):
         await regs.write(0x080 + 4 * n, word)
         await regs.expect(0x080 + 4 * n, word, what=f"MAP{n} with no window active")
+
+    # A commit of a valid window under an illegal map is refused
+    for n, word in enumerate(map_words([5] + RESET_SELECT[1:])):
+        await regs.write(0x080 + 4 * n, word)
+    await regs.write(0x100, 1)
+    await regs.write(WINDOW_COMMIT, 1, error=True)
+    await ClockCycles(dut.clk, 4)
+    await regs.expect(WINDOW_STATUS, 0, what="WINDOW_STATUS after a commit refused by the map check")
+    await regs.expect(IRQ_STATUS, IRQ_MAP_ERROR, what="IRQ_STATUS after a commit refused by the map check")
+    await regs.expect(STATUS, STATE_DONE, mask=0xF0F, what="STATUS after a commit refused by the map check")
     finish(regs)
 
 

@@ -12,7 +12,8 @@ module ow_addr
           ow_step_if.source step_out,
           ow_rret_if.sink   ret_in,
           ow_rdec_if.source ret_out,
-          ow_fwdec_if.map   fwdec
+          ow_fwdec_if.map   fwdec,
+          ow_run_if.addr    run
 );
 
   localparam int unsigned STEP_W = $bits(step_t);
@@ -46,6 +47,10 @@ module ow_addr
       .out_ready(step_out.ready),
       .out_data (step_out.step)
   );
+
+  // The skid slot only fills behind a full main slot, so the output valid
+  // covers both
+  assign run.addr_idle = !step_out.valid;
 
   // ==========================================================================
   // Read return decoder

@@ -18,7 +18,8 @@ module ow_addr_chk
     input read_return_t  ret_in,
     input logic          ret_out_valid,
     input logic          ret_out_ready,
-    input read_decoded_t ret_out
+    input read_decoded_t ret_out,
+    input logic          addr_idle
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -143,6 +144,26 @@ module ow_addr_chk
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) ret_out_valid |-> ret_out_ready)
   else $error("decoded read return stalled");
 
+  // ==========================================================================
+  // Idle flag
+  // ==========================================================================
+  // A step taken at the input is seen by addr_idle from the next cycle until
+  // it leaves at the output
+  a_idle_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      step_in_valid && step_in_ready |=> !addr_idle)
+  else $error("address map idle with a step just taken");
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      addr_idle |-> !step_out_valid)
+  else $error("address map idle while presenting a step");
+
+  a_busy_holds_step :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      !addr_idle |-> step_out_valid)
+  else $error("address map busy with no step");
+
 endmodule
 
 bind ow_addr ow_addr_chk u_addr_chk (
@@ -159,5 +180,6 @@ bind ow_addr ow_addr_chk u_addr_chk (
     .ret_in        (ret_in.ret),
     .ret_out_valid (ret_out.valid),
     .ret_out_ready (ret_out.ready),
-    .ret_out       (ret_out.ret)
+    .ret_out       (ret_out.ret),
+    .addr_idle     (run.addr_idle)
 );

@@ -21,6 +21,15 @@ module ow_regs_chk
     input logic                         classify,
     input logic                         window_commit,
     input window_t    [    WINDOWS-1:0] windows,
+    input logic       [    WINDOWS-1:0] window_changed,
+    input logic       [    WINDOWS-1:0] window_new,
+    input window_t    [    WINDOWS-1:0] windows_shadow,
+    input window_t    [    WINDOWS-1:0] windows_pending,
+    input logic                         pending,
+    input logic       [    WINDOWS-1:0] windows_closed,
+    input logic                         drain_busy,
+    input logic                         bist_outstanding,
+    input logic       [    SHARE_W-1:0] share,
     input logic       [   IRQ_BITS-1:0] irq_status,
     input logic                         ev_done,
     input logic                         ev_prog_error,
@@ -85,11 +94,15 @@ module ow_regs_chk
   logic map_access;
   logic start_access;
   logic classify_access;
+  logic mode_access;
+  logic commit_access;
 
   assign fmap_access = in_fmap_set(paddr);
   assign map_access   = paddr[1:0] == 2'b00 && paddr >= REG_MAP_BASE && paddr <= REG_MAP_BASE + 16'h1C;
   assign start_access = paddr == REG_CTRL && pwdata[CTRL_START];
   assign classify_access = paddr == REG_CTRL && pwdata[CTRL_CLASSIFY];
+  assign mode_access = paddr == REG_MODE;
+  assign commit_access = paddr == REG_WINDOW_COMMIT;
 
   // ==========================================================================
   // Map check, written from the address map rules
@@ -156,6 +169,13 @@ module ow_regs_chk
   logic                   map_legal_before;
   logic                   start_allowed_before;
   logic                   window_before;
+  window_t [ WINDOWS-1:0] windows_before;
+  logic                   pending_before;
+  logic    [ WINDOWS-1:0] closed_before;
+  logic                   drain_before;
+  logic                   commit_before;
+  logic    [ WINDOWS-1:0] changed_before;
+  logic    [ WINDOWS-1:0] new_before;
   logic    [IRQ_BITS-1:0] irq_events_before;
 
   assign locked = '{
@@ -173,12 +193,17 @@ module ow_regs_chk
           bitmap_row_first: bitmap_row_first
       };
 
+  // Any valid window in the active or pending set, or a held window
   logic window_valid;
+  logic shadow_valid;
 
   always_comb begin
-    window_valid = 1'b0;
+    window_valid = |windows_closed;
+    shadow_valid = 1'b0;
     for (int w = 0; w < WINDOWS; w++) begin
-      window_valid = window_valid || windows[w].valid;
+      window_valid = window_valid || windows[w].valid ||
+          ((pending || window_commit) && windows_pending[w].valid);
+      shadow_valid = shadow_valid || windows_shadow[w].valid;
     end
   end
 
@@ -190,8 +215,15 @@ module ow_regs_chk
     setup_before <= rst_n && psel && !penable;
     map_legal_before <= map_legal;
     start_allowed_before <= !seq_busy && !soft_reset_busy && seq_state != RUN_FATAL &&
-                            mode == MODE_OFFLINE;
+                            (mode == MODE_OFFLINE || share != '0);
     window_before <= window_valid;
+    windows_before <= windows;
+    pending_before <= pending;
+    closed_before <= windows_closed;
+    drain_before <= drain_busy;
+    commit_before <= window_commit;
+    changed_before <= window_changed;
+    new_before <= window_new;
     irq_events_before <= irq_events;
   end
 
@@ -222,9 +254,9 @@ module ow_regs_chk
   a_start_refused :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       pready && pwrite && start_access &&
-      (seq_busy || soft_reset_busy || seq_state == RUN_FATAL || mode != MODE_OFFLINE) |->
-      pslverr)
-  else $error("START accepted while busy, fatal or not offline");
+      (seq_busy || soft_reset_busy || seq_state == RUN_FATAL ||
+       (mode != MODE_OFFLINE && share == '0)) |-> pslverr)
+  else $error("START accepted while busy, fatal or online without a share");
 
   a_classify_refused :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
@@ -234,12 +266,23 @@ module ow_regs_chk
   a_map_refused :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       pready && pwrite && map_access && window_valid |-> pslverr)
-  else $error("MAP written while a window is active");
+  else $error("MAP written while a window is valid or held");
+
+  a_mode_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      pready && pwrite && mode_access && (soft_reset_busy || bist_outstanding) |-> pslverr)
+  else $error("MODE written during a soft reset or with BIST requests outstanding");
+
+  a_commit_map_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      pready && pwrite && commit_access && shadow_valid && !map_legal |-> pslverr)
+  else $error("window commit accepted under an illegal map");
 
   a_refused_no_effect :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       refused_before && !reset_before |->
-      locked == locked_before && !start && !abort && !soft_reset && !classify && !window_commit)
+      locked == locked_before && !start && !abort && !soft_reset && !classify &&
+      (!window_commit || pending_before))
   else $error("a refused access had an effect");
 
   // ==========================================================================
@@ -253,12 +296,12 @@ module ow_regs_chk
   a_map_stable :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       window_before && !reset_before |-> locked.map == locked_before.map)
-  else $error("map changed while a window was active");
+  else $error("map changed while a window was valid or held");
 
   a_start_allowed :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       start |-> start_allowed_before && map_legal_before)
-  else $error("START pulse while busy, fatal, not offline or with an illegal map");
+  else $error("START pulse while busy, fatal, without a share or with an illegal map");
 
   // ==========================================================================
   // Interrupt status
@@ -289,12 +332,45 @@ module ow_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) window_commit |=> !window_commit)
   else $error("window_commit longer than one cycle");
 
-  // Active windows move only with the commit pulse
+  // Active windows move only on the edge after a commit pulse
   a_windows_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) !window_commit |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      !window_commit |=> $stable(
       windows
-  ) || window_commit)
+  ))
   else $error("active windows changed without a commit");
+
+  // A new set becomes active only outside a drain, with no window it changes
+  // held, and never in two cycles in a row
+  a_commit_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed || reset_before)
+      window_commit |-> !drain_before && (window_changed & closed_before) == '0 &&
+      $past(
+      !window_commit
+  ))
+  else $error("windows activated during a drain or over a held window");
+
+  // The pulse announces the set, which is active from the next cycle. Its
+  // masks are compared there with the old and the new set.
+  logic [WINDOWS-1:0] expected_changed;
+  logic [WINDOWS-1:0] expected_new;
+
+  always_comb begin
+    for (int w = 0; w < WINDOWS; w++) begin
+      expected_changed[w] = windows_before[w].valid && windows_before[w] != windows[w];
+      expected_new[w] = windows[w].valid && (!windows_before[w].valid || expected_changed[w]);
+    end
+  end
+
+  a_commit_masks :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed || reset_before)
+      commit_before |-> changed_before == expected_changed && new_before == expected_new)
+  else $error("commit masks differ from the old and new sets");
+
+  a_masks_with_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      !window_commit |-> window_changed == '0 && window_new == '0)
+  else $error("commit masks outside the pulse");
 
   // ==========================================================================
   // Failure map read
@@ -335,6 +411,15 @@ bind ow_regs ow_regs_chk u_regs_chk (
     .classify          (classify_q),
     .window_commit     (window_commit_q),
     .windows           (windows_active_q),
+    .window_changed    (window_changed_q),
+    .window_new        (window_new_q),
+    .windows_shadow    (windows_shadow_q),
+    .windows_pending   (windows_pending_q),
+    .pending           (pending_q),
+    .windows_closed    (share_ctl.windows_closed),
+    .drain_busy        (share_ctl.drain_busy),
+    .bist_outstanding  (share_ctl.bist_outstanding),
+    .share             (cfg.share),
     .irq_status        (irq_status_q),
     .ev_done           (seq_ctl.ev_done),
     .ev_prog_error     (seq_ctl.ev_prog_error),

@@ -26,7 +26,20 @@ module ow_seq_chk
     input pass_t                       pass,
     input logic                        step_valid,
     input logic                        step_ready,
-    input step_t                       step
+    input step_t                       step,
+    input error_e                      error,
+    input logic                        halt,
+    input logic                        drain_busy,
+    input logic                        addr_idle,
+    input logic                        issue_idle,
+    input logic                        cmp_busy,
+    input logic                        fmap_busy,
+    input logic                        engine_idle,
+    input logic                        window_commit,
+    input logic       [   WINDOWS-1:0] window_changed,
+    input logic       [   WINDOWS-1:0] window_new,
+    input logic       [   WINDOWS-1:0] in_use,
+    input logic       [   WINDOWS-1:0] in_use_held
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -60,13 +73,18 @@ module ow_seq_chk
   // START flushes a pass left over from an aborted run. The flush shows in
   // the cycle after run_start, and disable iff reads current values, so the
   // check is held off by a registered copy of run_start.
+  // A pass held at a commit pulse is withdrawn for one cycle and checked
+  // again, so the check is held off in the cycle after a pulse as well.
   logic flushed;
+  logic recheck;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flushed <= 1'b0;
+      recheck <= 1'b0;
     end else begin
       flushed <= run_start;
+      recheck <= window_commit;
     end
   end
 
@@ -75,7 +93,7 @@ module ow_seq_chk
       .STALL_BOUND(0)
   ) u_pass (
       .clk  (clk),
-      .rst_n(rst_n && !flushed),
+      .rst_n(rst_n && !flushed && !recheck),
       .valid(pass_valid),
       .ready(pass_ready),
       .data (pass)
@@ -330,6 +348,89 @@ module ow_seq_chk
   ))
   else $error("abort while not busy changed the state");
 
+  // ==========================================================================
+  // Windows and drain
+  // ==========================================================================
+  // Only the fields of each format are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  element_instr_t pass_element;
+  hammer_instr_t  pass_hammer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           pass_start;
+  logic           pass_mark;
+  logic           pass_writes;
+  logic           final_before;
+  logic           run_state;
+
+  assign pass_element = element_instr_t'(pass.instr);
+  assign pass_hammer  = hammer_instr_t'(pass.instr);
+  assign pass_start   = pass_valid && pass_ready && pass.kind inside {PASS_ELEMENT, PASS_HAMMER};
+  assign pass_mark    = pass_start && (pass.kind == PASS_ELEMENT || pass_hammer.count != '0);
+  assign run_state    = state inside {RUN_ACTIVE, RUN_STOPPING, RUN_ABORTING};
+
+  always_comb begin
+    pass_writes = 1'b0;
+    for (int k = 0; k < MAX_OPS; k++) begin
+      if (3'(k) < pass_element.op_count) begin
+        pass_writes = pass_writes || pass_element.ops[k].write;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    final_before <= !run_state;
+  end
+
+  a_no_start_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      pass_start |-> !drain_busy && !(window_commit && window_new != '0))
+  else $error("element or hammer started during a window drain or its announcement");
+
+  a_fenced_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      pass_start && (pass.kind == PASS_HAMMER || (pass.kind == PASS_ELEMENT && pass_writes)) &&
+      (in_use_held & ~pass.hits) != '0 |-> engine_idle)
+  else $error("fenced pass started before the engine drained");
+
+  a_engine_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      engine_idle |-> !step_valid && addr_idle && issue_idle)
+  else $error("engine idle with a step in a stage");
+
+  a_wait_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      state == RUN_WAIT_DRAIN && mode != MODE_OFFLINE && drain_busy |=> state != RUN_ACTIVE)
+  else $error("run went active during a window drain");
+
+  a_end_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      moved && state inside {RUN_DONE, RUN_ABORTED, RUN_PROG_ERROR} |->
+      $past(
+      engine_idle && !cmp_busy && !fmap_busy
+  ))
+  else $error("run ended with the engine not drained");
+
+  a_window_stop :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      state == RUN_ACTIVE && window_commit && (window_changed & in_use) != '0 &&
+      !abort && !fatal |=> state == RUN_STOPPING && error == ERR_WINDOW_CHG && halt)
+  else $error("window in use changed without a stop");
+
+  a_window_stop_halts :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      state == RUN_STOPPING && error == ERR_WINDOW_CHG |-> halt)
+  else $error("window change stop without halt");
+
+  a_in_use_released :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      final_before && !reset_before |-> in_use_held == '0)
+  else $error("windows still in use after the run");
+
+  a_in_use_marked :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      pass_mark |-> (in_use & pass.hits) == pass.hits)
+  else $error("started pass did not mark its windows");
+
   // The registers lock these while the BIST is busy. A reset returns them to
   // their reset values, so the cycle after it is left out.
   logic                       busy_before;
@@ -356,25 +457,38 @@ module ow_seq_chk
 endmodule
 
 bind ow_seq ow_seq_chk u_seq_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .start        (ctl.start),
-    .abort        (ctl.abort),
-    .fatal        (run.fatal),
-    .state        (ctl.state),
-    .busy         (ctl.busy),
-    .ev_done      (ctl.ev_done),
-    .ev_prog_error(ctl.ev_prog_error),
-    .ev_fatal     (ctl.ev_fatal),
-    .run_start    (run.run_start),
-    .mode         (cfg.mode),
-    .diag_index   (cfg.diag_index),
-    .geometry     (cfg.geometry),
-    .ranges       (cfg.ranges),
-    .pass_valid   (pass_valid),
-    .pass_ready   (pass_ready),
-    .pass         (pass),
-    .step_valid   (step.valid),
-    .step_ready   (step.ready),
-    .step         (step.step)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (ctl.start),
+    .abort         (ctl.abort),
+    .fatal         (run.fatal),
+    .state         (ctl.state),
+    .busy          (ctl.busy),
+    .ev_done       (ctl.ev_done),
+    .ev_prog_error (ctl.ev_prog_error),
+    .ev_fatal      (ctl.ev_fatal),
+    .run_start     (run.run_start),
+    .mode          (cfg.mode),
+    .diag_index    (cfg.diag_index),
+    .geometry      (cfg.geometry),
+    .ranges        (cfg.ranges),
+    .pass_valid    (pass_valid),
+    .pass_ready    (pass_ready),
+    .pass          (pass),
+    .step_valid    (step.valid),
+    .step_ready    (step.ready),
+    .step          (step.step),
+    .error         (ctl.error),
+    .halt          (run.halt),
+    .drain_busy    (run.drain_busy),
+    .addr_idle     (run.addr_idle),
+    .issue_idle    (run.issue_idle),
+    .cmp_busy      (run.cmp_busy),
+    .fmap_busy     (run.fmap_busy),
+    .engine_idle   (run.engine_idle),
+    .window_commit (cfg.window_commit),
+    .window_changed(cfg.window_changed),
+    .window_new    (cfg.window_new),
+    .in_use        (emit_in_use),
+    .in_use_held   (u_emit.in_use_q)
 );

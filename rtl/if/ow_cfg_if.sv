@@ -28,7 +28,7 @@ interface ow_cfg_if;
 
   // Quarantine windows, active copy, all four change on one edge
   window_t [WINDOWS-1:0]        windows;
-  logic                         window_commit;    // pulse, first cycle of a new active set
+  logic                         window_commit;    // pulse, the set in windows changes on the next edge
   logic [WINDOWS-1:0]           window_changed;   // with the pulse, old version was valid and differs
   logic [WINDOWS-1:0]           window_new;       // with the pulse, valid and not valid before, or changed
 

@@ -470,7 +470,9 @@ module ow_issue
   // ==========================================================================
   // Every op in the unit holds a context, an ID or a write data credit, so
   // these flags cover the pick stages, the queues and both trackers. A step
-  // admitted this cycle clears empty at once.
+  // admitted this cycle clears empty at once. A step taken into the input
+  // buffer clears issue_idle in the next cycle, before head_valid can show it,
+  // so no cycle is left in which the step sits in the buffer unseen.
   logic drained;
 
   assign drained = all_free && read_ids_full && write_ids_full && (ar_pending == '0) && wdata_idle;
@@ -481,7 +483,7 @@ module ow_issue
       run.issue_idle <= 1'b1;
     end else begin
       empty          <= drained && !admit;
-      run.issue_idle <= drained && !head_valid;
+      run.issue_idle <= drained && !head_valid && !(step.valid && step.ready);
     end
   end
 

@@ -169,10 +169,17 @@ module ow_regs
   logic      [      ROW_W-1:0] bitmap_row_q;
   logic      [     RANK_W-1:0] bitmap_rank_q;
   window_t   [    WINDOWS-1:0] windows_shadow_q;
+  window_t   [    WINDOWS-1:0] windows_pending_q;
   window_t   [    WINDOWS-1:0] windows_active_q;
+  logic                        pending_q;
   logic                        window_commit_q;
+  logic      [    WINDOWS-1:0] window_changed_q;
+  logic      [    WINDOWS-1:0] window_new_q;
   logic                        map_error_q;
+  logic      [ AXI_ADDR_W-1:0] violation_addr_q;
   logic      [    WINDOWS-1:0] active_valid;
+  logic      [    WINDOWS-1:0] pending_valid;
+  logic                        shadow_valid;
 
   // Command pulses
   logic                        start_q;
@@ -218,12 +225,12 @@ module ow_regs
         REG_VIOL_ADDR_HI, REG_WINDOW_STATUS: begin
           writable = 1'b0;
         end
-        REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PORT_WEIGHT, REG_SHARE,
-        REG_WINDOW_COMMIT: begin
+        REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PORT_WEIGHT, REG_WINDOW_COMMIT: begin
           locked = 1'b0;
         end
         REG_MODE, REG_DIAG, REG_SEED_LO, REG_SEED_HI, REG_BG_WORD0, REG_BG_WORD1,
-        REG_BG_WORD2, REG_GEOM_ROW, REG_GEOM_BANK, REG_STORM, REG_BITMAP_BASE: begin
+        REG_BG_WORD2, REG_GEOM_ROW, REG_GEOM_BANK, REG_SHARE, REG_STORM,
+        REG_BITMAP_BASE: begin
           locked = 1'b1;
         end
         default: begin
@@ -282,6 +289,8 @@ module ow_regs
   logic                  start_write_q;
   logic                  classify_write_q;
   logic                  map_write_q;
+  logic                  mode_write_q;
+  logic                  commit_write_q;
   logic [          31:0] read_data_q;
 
   assign access     = psel && penable;
@@ -309,6 +318,8 @@ module ow_regs
       start_write_q    <= local_hit && paddr == REG_CTRL && pwdata[CTRL_START];
       classify_write_q <= local_hit && paddr == REG_CTRL && pwdata[CTRL_CLASSIFY];
       map_write_q      <= local_hit && map_hit;
+      mode_write_q     <= local_hit && paddr == REG_MODE;
+      commit_write_q   <= local_hit && paddr == REG_WINDOW_COMMIT;
       read_data_q      <= read_error ? '0 : read_data;
     end
   end
@@ -333,20 +344,26 @@ module ow_regs
   assign fmap_ctl.rd_req  = fmap_req_q;
   assign fmap_ctl.rd_addr = fmap_addr_q;
 
-  // Refusals that depend on run status
+  // Refusals that depend on run and window status
   logic start_blocked;
   logic classify_blocked;
-  logic window_active;
+  logic map_blocked;
+  logic mode_blocked;
+  logic commit_map_error;
   logic write_error;
   logic write_fire;
 
+  // An online or diagnostic run with SHARE 0 would never get a token
   assign start_blocked = run_busy || reset_busy || seq_ctl.state == RUN_FATAL ||
-                         mode_q != MODE_OFFLINE;
+                         (mode_q != MODE_OFFLINE && share_q == '0);
   assign classify_blocked = run_busy || fmap_ctl.classify_busy || classify_q;
-  assign window_active = |active_valid;
-  assign write_error   = write_refused_q || (locked_q && run_busy) ||
-                         (start_write_q && start_blocked) || (map_write_q && window_active) ||
-                         (classify_write_q && classify_blocked);
+  assign map_blocked = |active_valid || |pending_valid || |share_ctl.windows_closed;
+  assign mode_blocked = reset_busy || share_ctl.bist_outstanding;
+  assign commit_map_error = shadow_valid && !map_ok;
+  assign write_error = write_refused_q || (locked_q && run_busy) ||
+                       (start_write_q && start_blocked) || (map_write_q && map_blocked) ||
+                       (mode_write_q && mode_blocked) || (commit_write_q && commit_map_error) ||
+                       (classify_write_q && classify_blocked);
 
   always_comb begin
     if (!rst_n || !access || !decoded_q) begin
@@ -396,12 +413,18 @@ module ow_regs
 
   always_comb begin
     for (int index = 0; index < WINDOWS; index++) begin
-      active_valid[index] = windows_active_q[index].valid;
+      active_valid[index]  = windows_active_q[index].valid;
+      pending_valid[index] = (pending_q || window_commit_q) && windows_pending_q[index].valid;
+    end
+    shadow_valid = 1'b0;
+    for (int index = 0; index < WINDOWS; index++) begin
+      shadow_valid = shadow_valid || windows_shadow_q[index].valid;
     end
     window_status_word      = '0;
     window_status_word[3:0] = active_valid;
     window_status_word[7:4] = share_ctl.windows_closed;
     window_status_word[8]   = share_ctl.drain_busy;
+    window_status_word[9]   = pending_q;
   end
 
   always_comb begin
@@ -493,8 +516,8 @@ module ow_regs
         end
         REG_STRAY_COUNT:   read_data = share_ctl.stray_count;
         REG_VIOL_COUNT:    read_data = share_ctl.violation_count;
-        REG_VIOL_ADDR_LO:  read_data = share_ctl.violation_addr[31:0];
-        REG_VIOL_ADDR_HI:  read_data[7:0] = share_ctl.violation_addr[39:32];
+        REG_VIOL_ADDR_LO:  read_data = violation_addr_q[31:0];
+        REG_VIOL_ADDR_HI:  read_data[7:0] = violation_addr_q[39:32];
         REG_WINDOW_STATUS: read_data = window_status_word;
         default:           read_data = '0;
       endcase
@@ -507,10 +530,13 @@ module ow_regs
   logic write_ctrl;
   logic start_request;
   logic start_refused;
+  logic commit_refused;
 
-  assign write_ctrl    = write_fire && paddr == REG_CTRL;
+  assign write_ctrl = write_fire && paddr == REG_CTRL;
   assign start_request = write_ctrl && pwdata[CTRL_START] && !pwdata[CTRL_SOFT_RESET];
   assign start_refused = start_request && !map_ok;
+  assign commit_refused = pready && write_q && commit_write_q && commit_map_error &&
+                          !write_refused_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -605,15 +631,108 @@ module ow_regs
   // ==========================================================================
   // Window commit
   // ==========================================================================
+  // Window w changes when it was valid and any field differs, and is new when
+  // it becomes valid or changes
+  function automatic logic window_differs(input window_t old_window, input window_t new_window);
+    return old_window.valid != new_window.valid || old_window.rank != new_window.rank ||
+        old_window.row_first != new_window.row_first || old_window.row_last != new_window.row_last;
+  endfunction
+
+  logic [WINDOWS-1:0] shadow_changed;
+  logic [WINDOWS-1:0] shadow_new;
+  logic [WINDOWS-1:0] pending_changed;
+  logic [WINDOWS-1:0] pending_new;
+
+  always_comb begin
+    for (int w = 0; w < WINDOWS; w++) begin
+      shadow_changed[w] = windows_active_q[w].valid &&
+          window_differs(windows_active_q[w], windows_shadow_q[w]);
+      shadow_new[w] = windows_shadow_q[w].valid &&
+          (!windows_active_q[w].valid || shadow_changed[w]);
+      pending_changed[w] = windows_active_q[w].valid &&
+          window_differs(windows_active_q[w], windows_pending_q[w]);
+      pending_new[w] = windows_pending_q[w].valid &&
+          (!windows_active_q[w].valid || pending_changed[w]);
+    end
+  end
+
+  // A set is taken in the first cycle with no drain and no hold on a window
+  // it changes. The pulse announces it in the next cycle, and the active set
+  // is loaded on the edge after the pulse, together with the holds and
+  // drains of the share unit. No set is taken in the cycle of a pulse,
+  // because those holds and drains show only from the next cycle.
+  logic commit_write;
+  logic shadow_free;
+  logic pending_free;
+  logic activate_shadow;
+  logic activate_pending;
+
+  assign commit_write = write_fire && paddr == REG_WINDOW_COMMIT;
+  assign shadow_free = !share_ctl.drain_busy && !window_commit_q &&
+                       (shadow_changed & share_ctl.windows_closed) == '0;
+  assign pending_free = pending_q && !share_ctl.drain_busy && !window_commit_q &&
+                        (pending_changed & share_ctl.windows_closed) == '0;
+  assign activate_shadow = commit_write && shadow_free;
+  assign activate_pending = !commit_write && pending_free;
+
+  // Pending set, replaced by a later commit. It also holds the set during its
+  // pulse, so a commit written in that cycle becomes the next pending set.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (commit_write) begin
+      pending_q <= !shadow_free;
+    end else if (activate_pending) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      windows_pending_q <= '0;
+    end else if (commit_write) begin
+      windows_pending_q <= windows_shadow_q;
+    end
+  end
+
+  // Commit pulse and masks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_commit_q  <= 1'b0;
+      window_changed_q <= '0;
+      window_new_q     <= '0;
+    end else begin
+      window_commit_q <= activate_shadow || activate_pending;
+      if (activate_shadow) begin
+        window_changed_q <= shadow_changed;
+        window_new_q     <= shadow_new;
+      end else if (activate_pending) begin
+        window_changed_q <= pending_changed;
+        window_new_q     <= pending_new;
+      end else begin
+        window_changed_q <= '0;
+        window_new_q     <= '0;
+      end
+    end
+  end
+
+  // Active set, on the edge after the pulse
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       windows_active_q <= '0;
-      window_commit_q  <= 1'b0;
-    end else begin
-      window_commit_q <= write_fire && paddr == REG_WINDOW_COMMIT;
-      if (write_fire && paddr == REG_WINDOW_COMMIT) begin
-        windows_active_q <= windows_shadow_q;
-      end
+    end else if (window_commit_q) begin
+      windows_active_q <= windows_pending_q;
+    end
+  end
+
+  // ==========================================================================
+  // Violation address
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      violation_addr_q <= '0;
+    end else if (share_ctl.ev_violation && !irq_status_q[IRQ_VIOLATION]) begin
+      violation_addr_q <= share_ctl.violation_addr;
     end
   end
 
@@ -662,7 +781,7 @@ module ow_regs
     irq_events[IRQ_FATAL]       = seq_ctl.ev_fatal;
     irq_events[IRQ_LOG_FULL]    = fmap_ctl.ev_log_full;
     irq_events[IRQ_VIOLATION]   = share_ctl.ev_violation;
-    irq_events[IRQ_MAP_ERROR]   = start_refused;
+    irq_events[IRQ_MAP_ERROR]   = start_refused || commit_refused;
     irq_events[IRQ_BITMAP_OVF]  = fmap_ctl.ev_bitmap_overflow;
     irq_events[IRQ_WRITE_ERROR] = fmap_ctl.ev_write_error;
   end
@@ -707,6 +826,8 @@ module ow_regs
   assign cfg.bitmap_row_first = bitmap_row_q;
   assign cfg.windows          = windows_active_q;
   assign cfg.window_commit    = window_commit_q;
+  assign cfg.window_changed   = window_changed_q;
+  assign cfg.window_new       = window_new_q;
 
   // ==========================================================================
   // Map check and program store

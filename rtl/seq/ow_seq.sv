@@ -20,6 +20,7 @@ module ow_seq
   // ==========================================================================
   run_state_e                  state;
   logic                        stop_error;
+  logic                        stop_halt;
   error_e                      error_code;
   logic       [PROG_IDX_W-1:0] error_index;
   logic                        run_start;
@@ -28,19 +29,35 @@ module ow_seq
   logic                        ev_fatal;
 
   logic                        quiet;
+  logic                        engine_idle;
   logic                        emit_finish;
   logic                        emit_fail;
   error_e                      emit_fail_code;
   logic       [PROG_IDX_W-1:0] emit_fail_index;
   logic                        emit_idle;
+  logic       [   WINDOWS-1:0] emit_in_use;
+  logic       [PROG_IDX_W-1:0] emit_running;
+  logic                        drain_done;
+  logic                        window_stop;
   logic                        drained;
 
   assign drained = quiet && emit_idle;
+
+  // Online and diagnostic runs wait for a window drain, offline runs for the
+  // mission side
+  assign drain_done = cfg.mode == MODE_OFFLINE ? run.mission_drained : !run.drain_busy;
+
+  // The windows marked by a start in the cycle of the commit pulse count as
+  // in use, because that start was checked against the old set. Offline runs
+  // own the channel and ignore the windows.
+  assign window_stop = cfg.window_commit && cfg.mode != MODE_OFFLINE &&
+      (cfg.window_changed & emit_in_use) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state         <= RUN_IDLE;
       stop_error    <= 1'b0;
+      stop_halt     <= 1'b0;
       error_code    <= ERR_NONE;
       error_index   <= '0;
       run_start     <= 1'b0;
@@ -65,6 +82,7 @@ module ow_seq
               state       <= RUN_WAIT_DRAIN;
               run_start   <= 1'b1;
               stop_error  <= 1'b0;
+              stop_halt   <= 1'b0;
               error_code  <= ERR_NONE;
               error_index <= '0;
             end
@@ -73,7 +91,7 @@ module ow_seq
           RUN_WAIT_DRAIN: begin
             if (ctl.abort) begin
               state <= RUN_ABORTING;
-            end else if (cfg.mode != MODE_OFFLINE || run.mission_drained) begin
+            end else if (drain_done) begin
               state <= RUN_ACTIVE;
             end
           end
@@ -81,6 +99,12 @@ module ow_seq
           RUN_ACTIVE: begin
             if (ctl.abort) begin
               state <= RUN_ABORTING;
+            end else if (window_stop) begin
+              state       <= RUN_STOPPING;
+              stop_error  <= 1'b1;
+              stop_halt   <= 1'b1;
+              error_code  <= ERR_WINDOW_CHG;
+              error_index <= emit_running;
             end else if (emit_fail) begin
               state       <= RUN_STOPPING;
               stop_error  <= 1'b1;
@@ -121,20 +145,11 @@ module ow_seq
   // ==========================================================================
   // Drain detection
   // ==========================================================================
-  // A step taken by the address map is out of sight of issue_idle for at most
-  // STEP_HIDDEN_CYCLES cycles, so the handshakes of those cycles are kept.
-  logic [STEP_HIDDEN_CYCLES-1:0] step_history;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step_history <= '0;
-    end else begin
-      step_history <= {step_history[STEP_HIDDEN_CYCLES-2:0], step.valid && step.ready};
-    end
-  end
-
-  assign quiet = run.issue_idle && !run.cmp_busy && !run.fmap_busy && !step.valid &&
-                 step_history == '0;
+  // Each stage reports its own contents: the step register here, the
+  // address map buffer and the issue unit with its input buffer. A step in
+  // transit between two of them is always seen by one.
+  assign engine_idle = !step.valid && run.addr_idle && run.issue_idle;
+  assign quiet = engine_idle && !run.cmp_busy && !run.fmap_busy;
 
   // ==========================================================================
   // Fetch and checks
@@ -144,41 +159,49 @@ module ow_seq
   pass_t pass;
 
   ow_seq_fetch u_fetch (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .launch    (run_start),
-      .mode      (cfg.mode),
-      .diag_index(cfg.diag_index),
-      .geometry  (cfg.geometry),
-      .ranges    (cfg.ranges),
-      .windows   (cfg.windows),
-      .rd_addr   (prog.rd_addr),
-      .rd_data   (prog.rd_data),
-      .pass_valid(pass_valid),
-      .pass_ready(pass_ready),
-      .pass      (pass)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .launch       (run_start),
+      .go           (state == RUN_ACTIVE),
+      .mode         (cfg.mode),
+      .diag_index   (cfg.diag_index),
+      .geometry     (cfg.geometry),
+      .ranges       (cfg.ranges),
+      .windows      (cfg.windows),
+      .window_commit(cfg.window_commit),
+      .rd_addr      (prog.rd_addr),
+      .rd_data      (prog.rd_data),
+      .pass_valid   (pass_valid),
+      .pass_ready   (pass_ready),
+      .pass         (pass)
   );
 
   // ==========================================================================
   // Step emitter
   // ==========================================================================
   ow_seq_emit u_emit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .launch    (run_start),
-      .enable    (state == RUN_ACTIVE),
-      .quiet     (quiet),
-      .pass_valid(pass_valid),
-      .pass_ready(pass_ready),
-      .pass      (pass),
-      .step_valid(step.valid),
-      .step_ready(step.ready),
-      .step      (step.step),
-      .finish    (emit_finish),
-      .fail      (emit_fail),
-      .fail_code (emit_fail_code),
-      .fail_index(emit_fail_index),
-      .idle      (emit_idle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .launch         (run_start),
+      .enable         (state == RUN_ACTIVE),
+      .quiet          (quiet),
+      .engine_idle    (engine_idle),
+      .drain_busy     (run.drain_busy),
+      .announce_new   (cfg.window_commit && cfg.window_new != '0),
+      .release_windows(!(state inside {RUN_ACTIVE, RUN_STOPPING, RUN_ABORTING})),
+      .pass_valid     (pass_valid),
+      .pass_ready     (pass_ready),
+      .pass           (pass),
+      .step_valid     (step.valid),
+      .step_ready     (step.ready),
+      .step           (step.step),
+      .finish         (emit_finish),
+      .fail           (emit_fail),
+      .fail_code      (emit_fail_code),
+      .fail_index     (emit_fail_index),
+      .idle           (emit_idle),
+      .in_use         (emit_in_use),
+      .running_index  (emit_running)
   );
 
   // ==========================================================================
@@ -186,7 +209,9 @@ module ow_seq
   // ==========================================================================
   assign run.run_start = run_start;
   assign run.run_active = state == RUN_ACTIVE || state == RUN_ABORTING || state == RUN_STOPPING;
-  assign run.halt = state == RUN_ABORTING || state == RUN_FATAL;
+  assign run.halt = state == RUN_ABORTING || state == RUN_FATAL ||
+                    (state == RUN_STOPPING && stop_halt);
+  assign run.engine_idle = engine_idle;
 
   assign ctl.state = state;
   assign ctl.error = error_code;

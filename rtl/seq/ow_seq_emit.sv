@@ -11,6 +11,10 @@ module ow_seq_emit
     input  logic                    launch,
     input  logic                    enable,
     input  logic                    quiet,
+    input  logic                    engine_idle,
+    input  logic                    drain_busy,
+    input  logic                    announce_new,
+    input  logic                    release_windows,
     input  logic                    pass_valid,
     output logic                    pass_ready,
     input  pass_t                   pass,
@@ -21,7 +25,9 @@ module ow_seq_emit
     output logic                    fail,
     output error_e                  fail_code,
     output logic   [PROG_IDX_W-1:0] fail_index,
-    output logic                    idle
+    output logic                    idle,
+    output logic   [   WINDOWS-1:0] in_use,
+    output logic   [PROG_IDX_W-1:0] running_index
 );
 
   localparam int unsigned PAIR_W = 20;
@@ -75,20 +81,42 @@ module ow_seq_emit
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  logic take;
-  logic sent;
-  logic load_element;
-  logic load_hammer;
-  logic load_pause;
-  logic walk_last;
-  logic hammer_last;
+  // prev_write: the last pass that emitted steps had a write
+  // force_fence: a pause ran since that pass
+  logic               prev_write;
+  logic               force_fence;
+  logic               take;
+  logic               sent;
+  logic               load_element;
+  logic               load_hammer;
+  logic               load_pause;
+  logic               walk_last;
+  logic               hammer_last;
+  logic [WINDOWS-1:0] in_use_q;
+  logic               pass_starts;
+  logic               pass_fenced;
+  logic               pass_releases;
+  logic               start_blocked;
 
-  assign pass_ready   = enable && state == EMIT_IDLE && !step_valid;
-  assign take         = pass_valid && pass_ready;
-  assign sent         = step_valid && step_ready;
+  // An element or hammer never starts during a window drain, nor in the
+  // cycle that announces a set with a new window, whose drain shows only
+  // from the next cycle. A fenced pass
+  // that leaves windows of earlier passes also waits until the engine is
+  // drained, because that is the boundary that releases them. Without such
+  // windows the fence is left to issue, so a run in one window keeps its rate.
+  assign pass_starts = pass.kind == PASS_ELEMENT || pass.kind == PASS_HAMMER;
+  assign pass_fenced = pass.kind == PASS_HAMMER || element_writes || prev_write || force_fence;
+  assign pass_releases = (in_use_q & ~pass.hits) != '0;
+  assign start_blocked = pass_starts &&
+                         (drain_busy || announce_new ||
+                          (pass_fenced && pass_releases && !engine_idle));
+
+  assign pass_ready = enable && state == EMIT_IDLE && !step_valid && !start_blocked;
+  assign take = pass_valid && pass_ready;
+  assign sent = step_valid && step_ready;
   assign load_element = take && pass.kind == PASS_ELEMENT;
-  assign load_hammer  = take && pass.kind == PASS_HAMMER && hammer.count != '0;
-  assign load_pause   = take && pass.kind == PASS_PAUSE;
+  assign load_hammer = take && pass.kind == PASS_HAMMER && hammer.count != '0;
+  assign load_pause = take && pass.kind == PASS_PAUSE;
 
   // ==========================================================================
   // Address walk
@@ -179,11 +207,6 @@ module ow_seq_emit
   // ==========================================================================
   // Pass state
   // ==========================================================================
-  // prev_write: the last pass that emitted steps had a write
-  // force_fence: a pause ran since that pass
-  logic prev_write;
-  logic force_fence;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state       <= EMIT_IDLE;
@@ -307,12 +330,51 @@ module ow_seq_emit
   end
 
   // ==========================================================================
+  // Windows in use
+  // ==========================================================================
+  // A started element or hammer marks the windows that hold its range. A
+  // fenced start replaces the mask, because it either waited for the engine
+  // to drain or the old mask lies within its own.
+  logic [PROG_IDX_W-1:0] running_q;
+  logic                  mark;
+
+  assign mark = load_element || load_hammer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || launch || release_windows) begin
+      in_use_q <= '0;
+    end else begin
+      in_use_q <= in_use;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_q <= '0;
+    end else if (mark || load_pause) begin
+      running_q <= pass.index;
+    end
+  end
+
+  always_comb begin
+    if (mark && pass_fenced) begin
+      in_use = pass.hits;
+    end else if (mark) begin
+      in_use = in_use_q | pass.hits;
+    end else begin
+      in_use = in_use_q;
+    end
+  end
+
+  assign running_index = mark ? pass.index : running_q;
+
+  // ==========================================================================
   // Events
   // ==========================================================================
-  assign finish     = take && pass.kind == PASS_END;
-  assign fail       = take && pass.kind == PASS_ERROR;
-  assign fail_code  = pass.error;
-  assign fail_index = pass.index;
-  assign idle       = state == EMIT_IDLE && !step_valid;
+  assign finish        = take && pass.kind == PASS_END;
+  assign fail          = take && pass.kind == PASS_ERROR;
+  assign fail_code     = pass.error;
+  assign fail_index    = pass.index;
+  assign idle          = state == EMIT_IDLE && !step_valid;
 
 endmodule

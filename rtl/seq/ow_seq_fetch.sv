@@ -9,11 +9,13 @@ module ow_seq_fetch
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       launch,
+    input  logic                       go,
     input  mode_e                      mode,
     input  logic      [PROG_IDX_W-1:0] diag_index,
     input  geometry_t                  geometry,
     input  range_t    [    RANGES-1:0] ranges,
     input  window_t   [   WINDOWS-1:0] windows,
+    input  logic                       window_commit,
     output logic      [PROG_IDX_W-1:0] rd_addr,
     input  logic      [   INSTR_W-1:0] rd_data,
     output logic                       pass_valid,
@@ -96,10 +98,10 @@ module ow_seq_fetch
   // ==========================================================================
   // Element checks
   // ==========================================================================
-  logic ops_bad;
-  logic range_bad;
-  logic window_hit;
-  logic window_bad;
+  logic               ops_bad;
+  logic               range_bad;
+  logic [WINDOWS-1:0] element_hits;
+  logic               window_bad;
 
   assign ops_bad = element.op_count == '0 || element.op_count > 3'(MAX_OPS);
 
@@ -110,45 +112,25 @@ module ow_seq_fetch
       span.first.bg > span.last.bg || span.last.bg > geometry.bg_last ||
       span.first.rank > span.last.rank || span.last.rank > geometry.rank_last;
 
-  // A window covers every bank and column of its rows, so only rank and
-  // rows are compared.
-  always_comb begin
-    window_hit = 1'b0;
-    for (int w = 0; w < WINDOWS; w++) begin
-      if (windows[w].valid && span.first.rank == windows[w].rank &&
-          span.last.rank == windows[w].rank && span.first.row >= windows[w].row_first &&
-          span.last.row <= windows[w].row_last) begin
-        window_hit = 1'b1;
-      end
-    end
-  end
-
-  assign window_bad = mode != MODE_OFFLINE && !window_hit;
+  assign element_hits = window_hits(
+      windows, span.first.rank, span.last.rank, span.first.row, span.last.row
+  );
+  assign window_bad = mode != MODE_OFFLINE && element_hits == '0;
 
   // ==========================================================================
   // Hammer checks
   // ==========================================================================
-  logic hammer_range_bad;
-  logic hammer_window_hit;
-  logic hammer_window_bad;
+  logic               hammer_range_bad;
+  logic [WINDOWS-1:0] hammer_hits;
+  logic               hammer_window_bad;
 
   assign hammer_range_bad =
       hammer.rank > geometry.rank_last || hammer.bg > geometry.bg_last ||
       hammer.ba > geometry.ba_last || hammer.row_a > geometry.row_last ||
       hammer.row_b > geometry.row_last;
 
-  always_comb begin
-    hammer_window_hit = 1'b0;
-    for (int w = 0; w < WINDOWS; w++) begin
-      if (windows[w].valid && hammer.rank == windows[w].rank &&
-          hammer.row_a >= windows[w].row_first && hammer.row_a <= windows[w].row_last &&
-          hammer.row_b >= windows[w].row_first && hammer.row_b <= windows[w].row_last) begin
-        hammer_window_hit = 1'b1;
-      end
-    end
-  end
-
-  assign hammer_window_bad = mode != MODE_OFFLINE && !hammer_window_hit;
+  assign hammer_hits = window_hits(windows, hammer.rank, hammer.rank, hammer.row_a, hammer.row_b);
+  assign hammer_window_bad = mode != MODE_OFFLINE && hammer_hits == '0;
 
   // ==========================================================================
   // Loop checks
@@ -163,15 +145,17 @@ module ow_seq_fetch
   // ==========================================================================
   // issue_pass: the instruction hands a pass to the emitter
   // terminal: the program ends after that pass
-  pass_kind_e issue_kind;
-  error_e     issue_error;
-  logic       issue_pass;
-  logic       terminal;
-  logic       enter_loop;
+  pass_kind_e               issue_kind;
+  error_e                   issue_error;
+  logic       [WINDOWS-1:0] issue_hits;
+  logic                     issue_pass;
+  logic                     terminal;
+  logic                     enter_loop;
 
   always_comb begin
     issue_kind  = PASS_ERROR;
     issue_error = ERR_NONE;
+    issue_hits  = '0;
     issue_pass  = 1'b1;
     terminal    = 1'b0;
     enter_loop  = 1'b0;
@@ -200,6 +184,7 @@ module ow_seq_fetch
             terminal    = 1'b1;
           end else begin
             issue_kind = PASS_ELEMENT;
+            issue_hits = element_hits;
           end
         end
         OPC_LOOP: begin
@@ -220,6 +205,7 @@ module ow_seq_fetch
             terminal    = 1'b1;
           end else begin
             issue_kind = PASS_HAMMER;
+            issue_hits = hammer_hits;
           end
         end
         OPC_PAUSE: issue_kind = PASS_PAUSE;
@@ -234,13 +220,18 @@ module ow_seq_fetch
   // ==========================================================================
   // Sequencing
   // ==========================================================================
+  logic pass_held;
+  logic recheck_q;
+  logic held_pass;
+  logic pass_taken;
   logic slot_free;
   logic exec_go;
   logic unwind_go;
   logic at_loop_end;
   logic next_pass;
 
-  assign slot_free = !pass_valid || pass_ready;
+  assign pass_taken = pass_valid && pass_ready;
+  assign slot_free = !pass_held || pass_taken;
   assign at_loop_end = !loop_empty && loop_last == index;
 
   // exec_go: the instruction in EXEC completes this cycle
@@ -261,11 +252,17 @@ module ow_seq_fetch
       pc         <= '0;
       diag_count <= '0;
     end else if (launch) begin
-      state      <= FETCH_READ;
+      state      <= FETCH_IDLE;
       pc         <= mode == MODE_DIAG ? {1'b0, diag_index} : '0;
       diag_count <= '0;
     end else begin
       unique case (state)
+        FETCH_IDLE: begin
+          if (go) begin
+            state <= FETCH_READ;
+          end
+        end
+
         FETCH_READ: state <= FETCH_EXEC;
 
         FETCH_EXEC: begin
@@ -289,6 +286,17 @@ module ow_seq_fetch
           end
         end
 
+        // A window error cleared by a recheck ends the halt. The pass is
+        // then completed as in EXEC, and a diagnostic run repeats again.
+        FETCH_HALT: begin
+          if (held_pass && mode == MODE_DIAG) begin
+            diag_count <= diag_count + 1'b1;
+            state      <= FETCH_EXEC;
+          end else if (held_pass) begin
+            state <= FETCH_UNWIND;
+          end
+        end
+
         FETCH_UNWIND: begin
           if (loop_pop) begin
             state <= FETCH_UNWIND;
@@ -309,15 +317,64 @@ module ow_seq_fetch
   // ==========================================================================
   // Pass register
   // ==========================================================================
-  always_ff @(posedge clk) begin
-    if (!rst_n || launch) begin
-      pass_valid <= 1'b0;
-    end else if (exec_go && issue_pass) begin
-      pass_valid <= 1'b1;
-    end else if (pass_ready) begin
-      pass_valid <= 1'b0;
+  // The fetch side runs one pass ahead, so a commit can change the windows
+  // between the check of a pass and its start. A pass held after a commit
+  // pulse is withdrawn for one cycle and checked again against the new set,
+  // which can also clear a window error found at its decode. A pass taken in
+  // the cycle of the pulse keeps its old check, and the sequencer counts its
+  // windows as in use in that cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hammer_instr_t               held_hammer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        held_is_hammer;
+  logic          [WINDOWS-1:0] held_hits;
+  logic                        held_started;
+  logic                        held_refused;
+  logic                        held_fail;
+
+  assign held_hammer    = hammer_instr_t'(pass.instr);
+  assign held_is_hammer = held_hammer.opcode == OPC_HAMMER;
+  assign held_started   = pass.kind == PASS_ELEMENT || pass.kind == PASS_HAMMER;
+  assign held_refused   = pass.kind == PASS_ERROR && pass.error == ERR_WINDOW;
+
+  always_comb begin
+    if (held_is_hammer) begin
+      held_hits = window_hits(windows, held_hammer.rank, held_hammer.rank, held_hammer.row_a,
+                              held_hammer.row_b);
+    end else begin
+      held_hits = window_hits(windows, pass.span.first.rank, pass.span.last.rank,
+                              pass.span.first.row, pass.span.last.row);
     end
   end
+
+  assign held_fail = recheck_q && held_started && mode != MODE_OFFLINE && held_hits == '0;
+  assign held_pass = recheck_q && held_refused && held_hits != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || launch) begin
+      pass_held <= 1'b0;
+    end else if (exec_go && issue_pass) begin
+      pass_held <= 1'b1;
+    end else if (pass_taken) begin
+      pass_held <= 1'b0;
+    end
+  end
+
+  // The pulse announces the new set, which is active from the next cycle,
+  // so a pass decoded in the cycle of the pulse is checked again as well.
+  logic pass_kept;
+
+  assign pass_kept = (exec_go && issue_pass) || (pass_held && !pass_taken);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || launch) begin
+      recheck_q <= 1'b0;
+    end else begin
+      recheck_q <= window_commit && pass_kept;
+    end
+  end
+
+  assign pass_valid = pass_held && !recheck_q;
 
   always_ff @(posedge clk) begin
     if (exec_go && issue_pass) begin
@@ -326,7 +383,17 @@ module ow_seq_fetch
       pass.iteration <= mode == MODE_DIAG ? diag_count : loop_empty ? '0 : loop_iteration;
       pass.error     <= issue_error;
       pass.span      <= span;
+      pass.hits      <= issue_hits;
       pass.instr     <= rd_data;
+    end else if (recheck_q) begin
+      pass.hits <= held_hits;
+      if (held_fail) begin
+        pass.kind  <= PASS_ERROR;
+        pass.error <= ERR_WINDOW;
+      end else if (held_pass) begin
+        pass.kind  <= held_is_hammer ? PASS_HAMMER : PASS_ELEMENT;
+        pass.error <= ERR_NONE;
+      end
     end
   end
 

@@ -22,14 +22,27 @@ package ow_seq_pkg;
     logic [ITER_W-1:0]     iteration;
     error_e                error;
     range_t                span;
+    logic [WINDOWS-1:0]    hits;
     logic [INSTR_W-1:0]    instr;
   } pass_t;
 
   // ==========================================================================
-  // Drain detection
+  // Window check
   // ==========================================================================
-  // Cycles after a step handshake in which the step can sit in the address
-  // map's buffer or the issue input buffer while issue_idle is still high
-  localparam int unsigned STEP_HIDDEN_CYCLES = 2;
+  // Windows that hold both rows on one rank. A window covers every bank and
+  // column of its rows, so only rank and rows are compared.
+  function automatic logic [WINDOWS-1:0] window_hits(
+      input window_t [WINDOWS-1:0] windows, input logic [RANK_W-1:0] rank_first,
+      input logic [RANK_W-1:0] rank_last, input logic [ROW_W-1:0] row_a,
+      input logic [ROW_W-1:0] row_b);
+    logic [WINDOWS-1:0] hits;
+    for (int w = 0; w < WINDOWS; w++) begin
+      hits[w] = windows[w].valid && rank_first == windows[w].rank &&
+          rank_last == windows[w].rank && row_a >= windows[w].row_first &&
+          row_a <= windows[w].row_last && row_b >= windows[w].row_first &&
+          row_b <= windows[w].row_last;
+    end
+    return hits;
+  endfunction
 
 endpackage

@@ -342,7 +342,8 @@ module ow_top
       .step_out    (issue_step.source),
       .ret_in      (read_return.sink),
       .ret_out     (read_decoded.source),
-      .fwdec       (fw_decode.map)
+      .fwdec       (fw_decode.map),
+      .run         (run.addr)
   );
 
   ow_issue u_issue (
