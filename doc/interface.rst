@@ -504,7 +504,9 @@ on one clock edge.
 A committed set becomes active in the second cycle after the commit write,
 unless a drain is in progress or a window that the set changes is still held
 closed. It then waits as the pending set (WINDOW_STATUS.PENDING) and becomes
-active two cycles after the first cycle in which neither holds. Shadow writes
+active two cycles after the first cycle in which neither holds.
+WINDOW_STATUS.PENDING is set from the cycle after the commit write until the
+set is active. Shadow writes
 after the commit never reach it. A further commit while a set is pending
 replaces the pending set, and a commit written in the cycle in which a
 pending set is taken for activation becomes the next pending set. A pending

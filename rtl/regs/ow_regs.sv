@@ -424,7 +424,8 @@ module ow_regs
     window_status_word[3:0] = active_valid;
     window_status_word[7:4] = share_ctl.windows_closed;
     window_status_word[8]   = share_ctl.drain_busy;
-    window_status_word[9]   = pending_q;
+    // A set in its announce cycle still reads as pending
+    window_status_word[9]   = pending_q || window_commit_q;
   end
 
   always_comb begin
