@@ -317,8 +317,8 @@ and the controller cannot merge them into one row activation.
 6 Protocol models
 =================
 
-Two Murphi models, run by ``make model`` outside CI, check the ordering
-protocol at the smallest size at which requests collide.
+Three Murphi models, run by ``make model`` outside CI, check the ordering
+and window protocols at the smallest size at which requests collide.
 
 ``model/ow_order.m`` is a model of the messages. It has three addresses on two
 rows, two contexts, two read and two write IDs, and a program up(w0),
@@ -362,6 +362,42 @@ fence flag's admission term, or releasing a ``row_order`` slot before its
 responses, was not caught by the pipeline model, because it has no same-row
 steps and no coupling fault.
 
-The models leave out data values beyond one bit per address, loops other than
-the repeated program, more than two ops a step, hammer and pause, the map,
-and mission traffic. Both finish in under ten seconds.
+The first two models leave out data values beyond one bit per address, loops
+other than the repeated program, more than two ops a step, hammer and pause,
+the map, and mission traffic. Both finish in under ten seconds.
+
+``model/ow_window.m`` is a model of the window messages. It has one window
+over two rows, whose value is none, either row or both, one mission ID sending
+read bursts of two fragments, and one BIST ID whose op, once ow_issue presents
+it, waits any time for a token. Software commits any value at any time, and
+the controller answers the mission ID in order and the BIST ID at any point
+between. It checks that no mission fragment in the controller stage or at the
+controller lies in a closed window outside a drain, that a mission fragment
+and a BIST request never share a row, that every presented or granted BIST
+request lies in the BIST set, that the drain count never exceeds the fragments
+it waits for, that burst responses return in request order with ``rlast`` on
+the last fragment only, and that a run, a drain, a hold and a pending set can
+always complete.
+
+What it decided is stated in section 5.2: the new set, the held slots and the
+draining marks switch on one edge, the drain counts the fragments granted
+(the controller stage included) and is loaded after a completion of the same
+cycle, and a presented BIST request counts as outstanding. Each check was seen
+to fail on a copy of the model with one rule changed. Draining only the
+fragments that the controller has accepted, or loading the drain before
+ow_share has taken the held slot, puts a mission fragment at the controller in
+a closed window outside a drain. Releasing a hold while a BIST request is
+presented lets that request leave the BIST set, and keeping a presented
+request through the soft reset while SRST_BUSY ignores it delivers a response
+that ow_issue does not expect. A drain count loaded in the cycle of a
+completion without it exceeds the open fragments. Without the firewall, the
+drain, the hold or the drain test at element start, a mission fragment reaches
+a closed window or the BIST is refused as outside on a legal program. A local
+answer that overtakes its ID, or ``rlast`` on every fragment, breaks the burst
+order. A BIST grant that waits for the hold to end, or a drain that never
+counts down, cannot complete.
+
+The window model leaves out more than one window, rank and the map, the W
+channel, AR and AW as separate channels, the bucket level and the wait bound,
+offline and diagnostic mode, loops and fences, and more than one BIST op in
+flight. It explores about 470,000 states in under a minute.

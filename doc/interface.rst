@@ -465,7 +465,9 @@ diagnostic mode STATE is 1 while a window drain is in progress (section 7.5)
 and then 2. The run ends at END
 once every op has its response and every compare is logged, with STATE done.
 
-ABORT stops new steps and drops ops not yet issued. Every write whose AW was
+ABORT stops new steps and drops ops not yet issued. An op whose request is
+already presented to the arbiters counts as issued, so in online and
+diagnostic mode ABORT can wait for its token. Every write whose AW was
 issued also has its W beat issued, every outstanding response is awaited, and
 reads that return meanwhile are compared and logged. STATE then becomes
 aborted. ABORT while not busy has no effect.
@@ -864,7 +866,11 @@ instead. The bucket is
 cleared by the block reset and the soft reset. In offline mode the BIST needs
 no token and the bucket is not used.
 
-With both mission ports saturating and SHARE set to 32, BIST beats are
-between 11.5% and 13.5% of the data beats on R and W in every 4,096-cycle
-window. A mission fragment still never sees two BIST grants in a row on its
+With both mission ports saturating, SHARE set to 32 and a BIST program that
+always has a request ready, BIST beats are between 11.5% and 13.5% of the data
+beats on R and W in every 4,096-cycle window of the run. An element with both
+reads and writes keeps the steps of one row in order (section 10.1), so walked
+with the column or the row fastest over a small window it can have too few
+requests ready to take its share. Walked with the bank group fastest it has
+16 row keys in flight. A mission fragment still never sees two BIST grants in a row on its
 channel while it waits.
