@@ -15,16 +15,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_axi_if.sv" -match "*'aruser'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_axi_if.sv" -match "*'wuser'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_axi_if.sv" -match "*'ruser'*"
 
-// Configuration for the token bucket, the row bitmap, the classifier, the
-// window drain and the firewall. Their logic is not built yet (see the known
-// issues), so the registers are held but nothing reads them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_cfg_if.sv" -match "*'share'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_cfg_if.sv" -match "*'bitmap_rank'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_cfg_if.sv" -match "*'bitmap_row_first'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_cfg_if.sv" -match "*'window_commit'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_fmap_ctl_if.sv" -match "*'classify'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_fwdec_if.sv" -match "*'rank'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ow_fwdec_if.sv" -match "*'row'*"
+// The master's wlast is kept in the port's W register for the bound checker,
+// which checks that it always ends a fragment. The fragment count drives the
+// wlast sent to the controller.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/share/ow_share_port.sv" -match "*'w_stage'*"
 
 // Bound checkers start disarmed at time zero and arm at the first reset.
 // The initial value belongs to the verification code only, never the design.

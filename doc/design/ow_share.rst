@@ -25,7 +25,8 @@ The unit is split into the modules listed in the table below.
 Module                Contents
 ====================  =======================================================
 ow_share              mode, unit wiring, controller response stages, stray
-                      count, drain status, firewall decode lanes
+                      count, offline drain status, firewall, violations,
+                      BIST window check, fatal errors
 ow_share_pkg          channel records, sizes and fixed field values
 ow_share_port         input stages of one mission port, W credits and W
                       disposition, output stages for R and B
@@ -40,6 +41,9 @@ ow_share_track        issue, completion and forward counts per ID of one
 ow_share_local        local error responder and response merge of one port
                       and channel
 ow_share_bist         BIST ID bits, soft reset and BIST response registers
+ow_share_win          held window slots, drain counts and the window
+                      decisions of the six decode lanes
+ow_share_bucket       BIST share token bucket
 ====================  =======================================================
 
 The ports of ow_share are listed in the table below.
@@ -50,14 +54,21 @@ Port     Dir    Type                       Description
 clk      in     1                          320 MHz clock
 rst_n    in     1                          block reset, synchronous
 cfg      modp.  ow_cfg_if.unit             ``mode``, ``weight_tm``,
-                                           ``weight_cpu``
-run      modp.  ow_run_if.share            ``run_active`` in,
-                                           ``mission_drained``, ``fatal``
-                                           and ``fatal_code`` out
+                                           ``weight_cpu``, ``share``,
+                                           ``windows``, ``window_commit``,
+                                           ``window_changed``, ``window_new``
+run      modp.  ow_run_if.share            ``run_active`` and ``engine_idle``
+                                           in, ``mission_drained``,
+                                           ``drain_busy``, ``fatal`` and
+                                           ``fatal_code`` out
 ctl      modp.  ow_share_ctl_if.share      soft reset in, soft reset busy,
-                                           stray count and event out
+                                           stray count and event, outside
+                                           event, violation count, address
+                                           and event, drain busy, held
+                                           windows, BIST outstanding out
 bist     modp.  ow_bist_axi_if.slave       BIST AR, AW, W, R and B
-fwdec    modp.  ow_fwdec_if.share          mission head addresses out
+fwdec    modp.  ow_fwdec_if.share          six request addresses out, their
+                                           rank and row in
 tm       modp.  ow_axi_if.slave            traffic manager port
 cpu      modp.  ow_axi_if.slave            control CPU port
 ddr      modp.  ow_axi_if.master           controller port
@@ -78,12 +89,12 @@ in the table below hold.
 ==============  =============================================================
 Requester       Conditions
 ==============  =============================================================
-BIST AR         ``ar_valid``, BIST allowed (section 5), controller stage room
+BIST AR         ``ar_valid``, BIST allowed (section 6), controller stage room
 BIST AW         ``aw_valid`` and ``w_valid``, BIST allowed, controller stage
                 room, write-order queue room, BIST write data queue room
 Mission AR      head valid, ID below its outstanding limit, then local
-                responder room when refused, or controller stage room when
-                forwarded
+                responder room when refused (section 7.2), or controller
+                stage room when forwarded
 Mission AW      as mission AR, with the first W beat of the burst in the port
                 and write-order queue room when forwarded
 ==============  =============================================================
@@ -96,7 +107,8 @@ BIST is granted when it asks, except directly after a BIST grant while a
 mission port asks. A grant to a refused request is its acceptance into the
 local responder, and a grant to a forwarded request pushes it into a
 two-slot controller stage. The grant is computed from registered buffer
-heads and counts in one cycle.
+heads and counts in one cycle. The firewall decision of a mission head is
+part of that cycle (section 7.2).
 
 A waiting mission request sees at most four grants of the other port and a
 BIST grant before each and before its own, so its own grant is at most the
@@ -105,28 +117,112 @@ cycle or the next, because the controller stage's ready is a register. The
 wait is therefore at most 11 of the counted cycles of the interface
 specification, section 10.3, within its bound of 12.
 
-3 Write data
+3 Fragments
+===========
+
+Each mission port cuts its AR and AW bursts into fragments ahead of the
+arbiters. An INCR burst of more than ``FRAGMENT_BEATS`` (two) beats with ``lock``
+clear becomes fragments of two beats, the last of one or two. Fragment *k*
+after the first starts at the burst address aligned down to the beat size
+plus 2\ *k* beats, so only address bits below 12 change. Every other burst is sent as one
+fragment. The fragment head is a register loaded from the two-slot burst
+buffer, which the arbiters and the firewall decode see directly. The next
+fragment's address, ``len`` and ``last_fragment`` bit are computed from the
+head and loaded on its grant, so a port can be granted one fragment in every
+cycle. The burst leaves the buffer with the grant of its last fragment.
+
+A write fragment takes part in AW arbitration once its first W beat has
+entered the port. The port keeps a beat balance, the beats that entered less
+the beats claimed by granted AW fragments, and the AW head is eligible while
+the balance is at least one. W beats that enter before their AW wait in the
+W registers, so the balance stays between -255 and 3. Each granted AW fragment
+pushes its ``len`` with its disposition entry. The W path counts the beats of
+the head entry, sends ``wlast`` on the fragment's last beat and pops the
+entry and the write-order queue there. The W beats of a refused fragment are
+dropped and mark its responder slot done on the fragment's last beat. A third
+W register sits ahead of the disposition because a fragment's entry is seen
+two cycles after its first beat enters, and the register delays that beat to
+match, so a single port streams W beats with no gap between fragments.
+
+The tracker of each port and channel keeps one last-fragment bit per
+outstanding fragment, written at the ID's issue count and read at its
+completion count (``complete_last``). The per-ID counts count fragments, so
+the limit of 63 outstanding applies per fragment. A refused fragment keeps
+the bit in its responder slot. The merge sets ``rlast`` only on the last beat
+of a fragment whose bit is set. A B of a fragment whose bit is clear is taken
+at once without using the output stage, and its code is folded into a per-ID
+worst response, the highest of the codes by value (DECERR, SLVERR, EXOKAY,
+OKAY). The B of the last fragment carries the higher of its own code and the
+register, and clears the register. ``ctrl_done`` and ``local_done`` still
+pulse for every fragment.
+
+The state added for fragments is listed in the table below.
+
+======================  ===========  ==========================================
+State                   Bits         Contents
+======================  ===========  ==========================================
+fragment head           70 + 8 + 1   current fragment, beats left after it and
+                                     valid, per port for AR and AW
+W beat balance          10           beats entered less beats claimed, signed
+W beat index            8            beat of the head disposition entry
+W register              577          beat ahead of the disposition
+disposition ``len``     8 x 4        beat count less one of each entry
+last-fragment bits      64 x 16      per port and channel, by issue count
+worst response          2 x 16       per port, B side only
+======================  ===========  ==========================================
+
+The checkers ``ow_share_chk_frag``, ``ow_share_chk_frag_track`` and
+``ow_share_chk_frag_local`` are bound into ow_share_port, ow_share_track and
+ow_share_local. They check that a head changes only on its grant, that an
+INCR fragment has at most two beats and every fragment before the last has
+two, that the next fragment stays in its 4 KB page and is aligned, the
+balance range, that an eligible AW has a beat in the port, the W beat index
+against its entry, that the master's ``wlast`` ends a fragment, that a B
+never leaves before its burst's ``wlast`` was taken, that no
+last-fragment bit is overwritten while outstanding, that the bursts open by
+last bits fit the open fragments, ``rlast`` and B only at
+a burst's end, and that the worst response is cleared after every burst.
+
+The fragment tests (cocotb module ``test_share_frag``) are listed in the table
+below.
+
+==========================  ===================================================
+Test                        Case
+==========================  ===================================================
+``fragment_lengths``        INCR bursts of 1 to 72, 125 to 132 and 249 to 256
+                            beats and 16 other lengths, at random sizes and
+                            unaligned starts, FIXED and WRAP of 8 and 16
+                            beats, locked bursts, fragment count at the
+                            controller
+``worst_write_response``    controller codes chosen per fragment, one B per
+                            write with the highest code
+``refusal_mid_burst``       offline and online toggled under 2 to 32-beat
+                            bursts of one ID, controller data then SLVERR
+                            beats, B SLVERR
+``write_data_first``        long writes with W 25 cycles ahead of AW on one
+                            port and 30 cycles behind on the other
+``fragment_rate``           fragments a cycle from one port and from both,
+                            W beats a cycle, controller always ready
+==========================  ===================================================
+
+4 Write data
 ============
 
-A mission write takes part in AW arbitration once the first W beat of its
-burst has entered the port. Each port counts the first beats that entered
-ahead of their AW grant (its W credit), and the AW head is eligible while the
-count is not zero. Beats of a burst whose AW is not granted stay in the
-two-slot W buffer, so the credit never exceeds two.
-
-Each port keeps a disposition queue of four entries, one for each granted AW
-in the port's order, which says whether the W beats go to the controller or
-are dropped for a locally answered write. A dropped burst marks its local
-responder slot, and the local B is sent only after the burst's last beat.
+A mission write fragment takes part in AW arbitration once its first W beat
+has entered the port, by the beat balance of section 3. Each port keeps a
+disposition queue of four entries, one for each granted AW fragment in the
+port's order, which says whether its W beats go to the controller or are
+dropped for a locally answered fragment. A dropped fragment marks its local
+responder slot, and its local answer is released only after its last beat.
 
 Every AW sent to the controller pushes its source into the write-order queue
 of 16 entries. The queue head selects the W source: the BIST write data
 queue (four beats, filled when the BIST AW is granted) or the W buffer of a
-mission port. The head is popped on the burst's last beat. BIST beats leave
+mission port. The head is popped on the fragment's last beat. BIST beats leave
 with ``wstrb`` all ones, ``wlast`` set and ``wuser`` set to the check bytes,
 and mission beats with ``wuser`` zero.
 
-4 Responses
+5 Responses
 ===========
 
 R and B from the controller enter two-slot buffers. The router decodes the
@@ -157,82 +253,229 @@ A refused request takes a slot in the local responder of its port and
 channel (four slots each) and records the issue count of its ID. A slot is
 due when its recorded count equals the ID's completion count, so a local
 answer goes in its place in the ID's response order. The responder sends one
-due slot at a time, as one B or ``len``\ +1 R beats with SLVERR and zero
-data. A controller response whose ID has a due slot is held until that slot
+due slot at a time, as one B or ``len``\ +1 R beats with zero data and the
+slot's code, SLVERR in offline mode and DECERR for a fragment refused by the
+firewall. A controller response whose ID has a due slot is held until that slot
 has gone. The merge alternates between local beats and controller beats of
 other IDs beat by beat, and a stalled beat keeps its source until it is
 taken. Any due slot may be sent, not only the oldest, because a due answer
 held behind a slot of another ID could wait for a controller response that
 is itself held.
 
-5 Modes and BIST access
+6 Modes and BIST access
 =======================
 
-In offline mode every mission request is refused. In online and diagnostic
-mode every mission request is forwarded. The BIST is allowed when the table
-below says so, and never while the block reset or the soft reset (section 6)
-is active.
+In offline mode every mission fragment is refused with SLVERR. In online and
+diagnostic mode a mission fragment is refused with DECERR when the firewall
+finds it in a closed window, and forwarded otherwise. The BIST is allowed
+when the table below says so, and never while the block reset or the soft
+reset (section 9) is active or after a BIST request outside the windows
+(section 7.5).
 
 ===========  ================================================================
 Mode         BIST allowed
 ===========  ================================================================
 offline      while ``run.run_active`` is set
-online       always
-diagnostic   always
+online       request decided inside the BIST set, at least one token
+diagnostic   as online
 ===========  ================================================================
 
 ``run.mission_drained`` is a register that is set in offline mode when every
-forward count of both ports is zero. A request forwarded before the switch
+forward count of both ports is zero. A fragment forwarded before the switch
 counts from its grant until its response leaves for the port.
 
-6 Resets
+7 Quarantine windows
+====================
+
+7.1 Decode lanes
+----------------
+
+Six lanes carry request addresses to the map decoder of ow_addr, which
+returns rank and row in the same cycle. The lanes are listed in the table
+below.
+
+====  ===========================================
+Lane  Address
+====  ===========================================
+0     traffic manager AR head
+1     traffic manager AW head
+2     control CPU AR head
+3     control CPU AW head
+4     BIST AR request
+5     BIST AW request
+====  ===========================================
+
+ow_share_win compares each lane with eight slots: the four windows of the
+active set and the four held slots. A lane hits a slot when the ranks are
+equal and the row lies from the slot's first to its last row. Slot contents
+change only on the edge that makes a new set active.
+
+7.2 Firewall
+------------
+
+The commit pulse comes one cycle ahead of the new set. In the pulse cycle
+``windows`` still holds the old set, and ``window_changed`` and
+``window_new`` describe the change. On the next edge ow_regs loads the new
+set and ow_share loads its held slots, drain counts and draining marks, so
+every part of the window state switches on one edge.
+
+A mission head is refused in online and diagnostic mode when it hits a valid
+active window or a held slot in the cycle of its grant, with the map of that
+cycle. The decode and the compare are part of the grant cycle, so a head is
+granted in its first cycle and every fragment of a long burst sees the
+windows of its own grant. The fragments of one burst share rank and row,
+because the map check keeps rank and row selects at AXI bit 12 or above and a
+burst never crosses 4 KB, so the decision of each fragment holds for all its
+beats.
+
+A refused fragment is granted into the local responder of its port and
+channel with DECERR, and its W beats are dropped at the port. Every refused
+fragment in online or diagnostic mode adds one to ``violation_count``, two in
+a cycle in which AR and AW both refuse, and the count saturates.
+``ev_violation`` is a one-cycle pulse in the cycle after such a grant, with
+``violation_addr`` holding the refused fragment's address (AR's when both
+refuse). ow_regs applies the capture rule of VIOL_ADDR.
+
+7.3 Drain
+---------
+
+A commit pulse with a window in ``window_new`` starts a drain. On the
+activation edge every per-ID forward count of both ports and both channels
+is copied into a drain count, as the value that the edge loads into the
+forward count: a forwarding grant of the ID in the pulse cycle is added and a
+controller completion of the ID is removed. A drain count decrements on each
+controller completion of its port, channel and ID while it is not zero.
+Because responses of one ID return in order, the first completions after the
+edge are those of the fragments forwarded before it, including any still in
+the controller stage. This drains a superset of the fragments to the new
+windows, because forwarded addresses are not kept.
+
+``drain_busy`` is set from the first cycle of the new set until every drain
+count is zero, at least one cycle. The windows of ``window_new`` are marked
+draining for the same time. ``drain_busy`` drives both ``ctl.drain_busy`` and
+``run.drain_busy``.
+
+7.4 Hold
+--------
+
+On the activation edge the old version of every window in ``window_changed``,
+taken from ``windows`` in the pulse cycle, is loaded into the held slot of its
+index. ``ctl.windows_closed`` shows the held slots. A held slot is released
+in the first cycle in which the BIST is idle: no BIST ID is outstanding, no
+BIST AR or AW request is presented and ``run.engine_idle`` is set.
+``ctl.bist_outstanding`` is set when a BIST ID is outstanding or a BIST
+request is presented. ow_regs announces a commit only when ``drain_busy`` is
+low and no changed window is still held, so one held slot per window index
+is enough.
+
+7.5 BIST window check
+---------------------
+
+In online and diagnostic mode each BIST request must hit the BIST set: the
+valid active windows that are not draining and the held slots. The BIST lanes
+register their slot hits one cycle ahead of the grant and apply the valid,
+draining and held masks of the grant cycle. A BIST lane is therefore
+undecided, and its request not granted, in the first cycle of every new
+request and in the first cycle of a new set. This is safe because a held slot
+is released only while no BIST request is presented, and slot contents change
+only on the activation edge.
+
+A decided BIST request outside the BIST set is not granted. It raises
+``ctl.ev_outside`` and ``run.fatal`` with ``ERR_OUTSIDE`` one cycle later and
+stops every BIST grant until the next soft reset or block reset. No response
+is returned for it, because both resets clear the engine. A stray response in
+the same cycle is still counted, and the fatal code is then ``ERR_OUTSIDE``.
+
+8 Token bucket
+==============
+
+In online and diagnostic mode every BIST grant on AR or AW takes one token.
+The bucket is a 12-bit register with eight fraction bits, capped at 8.0
+(0x800). In each cycle its next value is the level plus the gain, less one
+token per BIST grant, then capped. The gain is ``share``/256 for each data
+beat that the controller accepts on W and for each data beat that the block
+takes from the controller on R, whatever the source, or one whole token in a
+cycle with neither when no mission head waits.
+
+A mission head waits when it is valid, its ID is below the outstanding limit,
+and it is not refused with its local responder full. An AW head also needs
+its first W beat and disposition room at the port (``aw_valid``). A head held
+by the controller stage or the write-order queue still waits, so controller
+backpressure never refills the bucket.
+
+A BIST grant needs a whole token, which the grant logic reads as a non-zero
+integer part of the registered level. When the level is below two tokens and
+the BIST read request is eligible on AR, the BIST write request is kept out
+of AW arbitration in that cycle, so AW grants a waiting mission fragment
+instead. The three outcomes of no, one and two grants are formed ahead of the
+grants, which only select one. The block reset and the soft reset clear the
+bucket. In offline mode the BIST needs no token and grants spend none. The
+arbiter still never grants the BIST twice in a row on a channel while a
+mission head asks.
+
+9 Resets
 ========
 
 While ``rst_n`` is low every valid and ready output is gated low, and every
 elastic buffer, queue, count and bit returns to empty or zero. Every port can
 transfer in the first cycle after reset.
 
-A ``ctl.soft_reset`` pulse blocks BIST grants in its own cycle and sets
+A ``ctl.soft_reset`` pulse blocks BIST grants in its own cycle, clears the
+token bucket and the stop after a request outside the windows, and sets
 ``soft_reset_busy`` from the next. BIST responses are dropped from the pulse
 on, and the BIST response registers are not loaded. Busy ends one cycle after
 the last BIST ID bit clears. Mission traffic is not affected. Write data of a
 BIST write granted before the pulse is already in the write data queue and
-still goes to the controller.
+still goes to the controller. The block reset clears the held slots, the
+drain counts and the violation count, and the soft reset clears none of them.
 
-7 Sizes
-=======
+10 Sizes
+========
 
-The sizes are set in ow_share_pkg and ow_pkg and are listed in the table
-below.
+The sizes are set in ow_share_pkg, ow_pkg and ow_share and are listed in the
+table below.
 
 =======================  =====  ============================================
 Parameter                Value  Meaning
 =======================  =====  ============================================
 ``WORDER_DEPTH``         16     AW grants whose W beats have not all left
 ``LOCAL_RESP_DEPTH``     4      local responder slots a port and channel
-``OUTSTANDING_W``        6      width of the per-ID counts, at most 63
-                                requests of one ID outstanding a port and
-                                channel
+``OUTSTANDING_W``        6      width of the per-ID counts and drain counts,
+                                at most 63 fragments of one ID outstanding
+                                a port and channel
 ``DISPOSE_DEPTH``        4      granted AWs of a port whose W is not taken
 ``BIST_W_DEPTH``         4      BIST write beats waiting for the W channel
-``CREDIT_W``             3      W credit count of a port
+``BALANCE_W``            10     signed W beat balance of a port
+``FRAGMENT_BEATS``       2      beats of a full mission fragment
+``WINDOWS``              4      active windows and held slots
+``BUCKET_W``             12     token bucket level, 0x800 is eight tokens
+``BUCKET_FRACTION_W``    8      fraction bits of the bucket level
 =======================  =====  ============================================
 
-8 Limits
-========
+The window unit holds 64 drain counts of six bits (two channels, two ports,
+16 IDs), four held slots and a copy of the active set.
+
+11 Limits
+=========
 
 The limits of the present design are listed below.
 
-- Quarantine windows, the firewall, the drain after a window commit, the
-  token bucket and the BIST window check are not built. The
-  ``windows_closed``, ``drain_busy`` and violation outputs are held at zero,
-  and no DECERR is sent. ``ow_share_req`` takes a per-port refuse input and
-  a BIST allowed input, and the local responder takes a response code per
-  slot, so the firewall and the bucket can drive these.
-- A mission request whose ID already has 63 requests outstanding on its port
-  and channel waits until one completes. The interface specification names
-  only a full local responder queue as a reason to hold a request at the
-  head, so this limit is an exception to its wait bound.
+- A BIST request is granted at the earliest in the second cycle it is
+  presented in online and diagnostic mode, so each BIST channel takes at
+  most one request every two cycles there. Offline BIST traffic is not
+  affected.
+- The BIST port is not ready in the first cycle after the block reset in
+  online and diagnostic mode, because the bucket is empty and the BIST lanes
+  are undecided. The same holds in the first cycle of a new window set.
+- A mission head whose ID has 63 fragments outstanding on its port and
+  channel is held by its own port and does not wait for the bucket. A
+  controller that accepts requests without limit but returns data more
+  slowly than it accepts them drives the IDs to that limit, and the idle
+  cycles then refill the bucket. In a probe outside the make targets, a
+  copy of ``share_stalled`` whose controller had no queue limit gave a BIST
+  fraction of 12.90% to 14.06%, above the 13.5% of the interface
+  specification, section 10.6. The test controller therefore holds at most
+  48 fragments a channel, as a controller's command queue does.
 - A port that holds ``rready`` or ``bready`` low stalls that controller
   response channel for every source once the port's output buffer is full.
 - A controller response held for a local answer of a write waits until the
@@ -240,19 +483,35 @@ The limits of the present design are listed below.
 - A stray R burst is counted once per beat.
 - A weight of zero behaves as a weight of one. The registers refuse it.
 
-9 Verification
-==============
+12 Verification
+===============
 
-The unit testbench (``ow_share_tb`` with the cocotb module ``test_share``)
-drives both mission ports with its own masters (and, in one test, with
-cocotbext-axi masters), drives the BIST port, and
-answers as a controller that reorders across IDs, interleaves R beats of
-different IDs and stalls every channel at random. It checks AXI same-ID order
-on every R and B by the address carried in the read data, the fields of every
-request at the controller, every W beat against the master's data, and the
-BIST responses. The checker ``ow_share_chk`` is bound in and carries the
-handshake, count and alternation properties and the wait bound as
-assertions. The tests are listed in the table below.
+The unit testbench (``ow_share_tb`` with the cocotb modules ``test_share``,
+``test_share_frag`` and ``test_share_win``) drives both mission ports with
+its own masters (and, in one test, with cocotbext-axi masters), drives the
+BIST port, and answers as a controller that reorders across IDs, interleaves
+R beats of different IDs and stalls every channel at random. It checks AXI
+same-ID order on every R and B, the fields of every request at the
+controller, every W beat against the master's data, and the BIST responses.
+The testbench decodes the lanes with ``ow_addr_dec`` and the reset map. The
+window, commit and engine idle inputs are taken only when ``windows_key``
+carries 0x57494E44, a value that a random start state will not give. Other
+tests get one window over all of rank 3 and the BIST lanes decode into it,
+so those tests run their BIST traffic in online mode unchanged.
+
+The checker ``ow_share_chk`` is bound in and carries the handshake, count and
+alternation properties and the wait bound as assertions. For the windows it
+recomputes every lane against the windows and the held slots, and asserts
+that no mission fragment is forwarded into a closed window, that every
+refused fragment lies in one, that no BIST request is granted outside the
+BIST set, that a decided BIST lane still sees the rank and row it was decided
+on, that no drain count rises outside a commit or exceeds its forward count,
+that no commit changes a held window or arrives during a drain, that a held
+slot is released only with no BIST request presented, that the bucket stays
+at or below eight tokens and covers the grants of every cycle, and that below
+two tokens an eligible BIST read keeps the BIST write out of AW arbitration.
+
+The tests of ``test_share`` are listed in the table below.
 
 ========================  ===================================================
 Test                      Case
@@ -277,27 +536,78 @@ Test                      Case
                           and reads of 1 to 4 beats
 ========================  ===================================================
 
-The longest grant waits measured by ``make test`` with seed 1 are listed in
-the table below, in counted cycles of the interface specification, section
-10.3. Heads held by a full local responder queue are left out of the count.
+The window and bucket tests of ``test_share_win`` are listed in the table
+below.
+
+========================  ===================================================
+Test                      Case
+========================  ===================================================
+``firewall_order``        one window, 120 bursts of IDs 3 and 7 from both
+                          ports inside and outside it, DECERR with zero data
+                          in per-ID order, VIOL_COUNT per refused fragment,
+                          every violation address a refused fragment
+``commit_mid_write``      a 64-beat write with slow W beats, window committed
+                          over its row after three fragments, later
+                          fragments refused, their W beats dropped, DECERR
+``drain_counts``          mission traffic with 60 to 160 cycles of latency,
+                          two commits adding windows, drain end against the
+                          fragments forwarded before each commit, then a
+                          commit that only removes a window
+``hold_release``          window shrunk with BIST reads in flight, BIST write
+                          into the held rows granted, mission read of them
+                          refused, release only with the engine idle
+``bist_outside``          BIST read and write outside the windows, then a
+                          BIST read into a draining window, each fatal with
+                          ERROR 8 and not forwarded, soft reset recovery
+``share_saturated``       share 32, both ports and the BIST saturating, BIST
+                          fraction of the data beats in every 4,096-cycle
+                          window (steps of 512)
+``share_stalled``         as ``share_saturated`` with AR, AW, W, R and B
+                          stalled independently (ready or valid 80%, 75%,
+                          85%, 80% and 70% of cycles)
+``bucket_wait_bound``     BIST saturating at share 255 and 32, three weight
+                          pairs, longest grant wait
+``window_moves``          twelve commits that move, shrink, remove and add
+                          windows under mission and BIST traffic, the BIST
+                          stopped when a hold blocks a commit
+``hold_after_soft_reset`` soft reset with 29 BIST writes at the controller,
+                          the removed window held until they return, a
+                          mission write to it refused before and forwarded
+                          after the release
+========================  ===================================================
+
+The BIST fraction and the longest grant waits of these tests, measured by
+``make test`` with seed 1, are listed in the table below. Waits are in
+counted cycles of the interface specification, section 10.3.
+
+=====================  ================  =====  ======  =====  ======
+Test                   BIST fraction     TM AR  CPU AR  TM AW  CPU AW
+=====================  ================  =====  ======  =====  ======
+``share_saturated``    12.45% to 12.54%  4      4       1      1
+``share_stalled``      12.44% to 12.60%  4      4       3      3
+``bucket_wait_bound``  not measured      10     10      8      10
+=====================  ================  =====  ======  =====  ======
+
+In ``drain_counts`` the drains ended 3 cycles after the controller
+returned the last fragment forwarded before the commit.
+
+The longest grant waits of ``test_share`` measured by ``make test`` with
+seed 1 are listed in the table below. Heads held by a full local responder
+queue are left out of the count.
 
 ========================  =====  =====  =====  =====
 Test                      TM AR  CPU AR TM AW  CPU AW
 ========================  =====  =====  =====  =====
-``grant_wait_bound``      10     10     10     10
-``delayed_write_data``    none   2      7      4
+``grant_wait_bound``      8      8      8      7
+``delayed_write_data``    none   2      3      2
 ========================  =====  =====  =====  =====
 
-The traffic manager sends no reads in ``delayed_write_data``. In the same
-test the CPU AW wait is also measured counting every cycle with the
-controller ready, whatever the write-order queue holds, and is 4.
+The traffic manager sends no reads in ``delayed_write_data``.
 
-In ``bist_streaming`` the controller accepted 1.000 BIST reads a cycle and
-1.000 BIST writes a cycle over 2,000 cycles each (``make test``, seed 1).
-
-No formal proof of the wait bound, the ordering or the counts has been run
-for this unit. The unit alone, behind a flat wrapper and with the port delays
-of the top-level constraints, was synthesized by hand outside the make
-targets and met the 320 MHz clock at the slow corner by the synthesis
-estimate, before placement. The latest path ran from the mode input to the
-AW controller stage.
+No formal proof of the firewall, the drain, the hold or the bucket has been
+run. The unit alone, behind a flat wrapper that takes
+the map as an input and with the port delays of the top-level constraints,
+was synthesized by hand outside the make targets. By the synthesis estimate
+before placement its period is 2,005 ps against the 3,125 ps clock at the
+slow corner. The latest path runs from the map input through the decode of a
+mission head, the window compare and the AW arbiter to the BIST AW ready.

@@ -7,6 +7,7 @@ rtl/if/ow_bist_axi_if.sv
 rtl/if/ow_fwdec_if.sv
 -f rtl/lib/lib.f
 -f rtl/share/share.f
+rtl/addr/ow_addr_dec.sv
 -f rtl/checkers/lib_chk.f
 -f rtl/checkers/share_chk.f
 dv/tb/ow_share_tb.sv

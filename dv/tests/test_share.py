@@ -9,7 +9,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, with_timeout
 
 OKAY = 0
+EXOKAY = 1
 SLVERR = 2
+DECERR = 3
 FIXED = 0
 INCR = 1
 WRAP = 2
@@ -29,6 +31,7 @@ WRITE_IDS = 64
 WAIT_BOUND = 12
 ERR_STRAY = 7
 WATCHDOG_NS = 5000
+FRAGMENT_BEATS = 2
 
 RESET_LOW = [
     "tm_axi_awready", "tm_axi_wready", "tm_axi_arready", "tm_axi_bvalid", "tm_axi_rvalid",
@@ -58,6 +61,35 @@ class TestFailure(Exception):
     pass
 
 
+def fragments(request):
+    """Fragments of a mission burst as the controller must see them.
+
+    An unlocked INCR burst of more than two beats is cut into two-beat
+    fragments, the last of one or two. Fragment k after the first starts at
+    the burst address aligned down to the beat size plus 2k beats.
+    """
+    beats = request["len"] + 1
+    if request["burst"] != INCR or request.get("lock") or beats <= FRAGMENT_BEATS:
+        return [{"addr": request["addr"], "len": request["len"], "first": 0, "index": 0,
+                 "last": True}]
+    size = 1 << request["size"]
+    aligned = request["addr"] & ~(size - 1)
+    pieces = []
+    for index, first in enumerate(range(0, beats, FRAGMENT_BEATS)):
+        count = min(FRAGMENT_BEATS, beats - first)
+        addr = request["addr"] if index == 0 else aligned + first * size
+        pieces.append({"addr": addr, "len": count - 1, "first": first, "index": index,
+                       "last": first + count == beats})
+    return pieces
+
+
+def fragment_of_beat(request, beat):
+    for piece in request["fragments"]:
+        if piece["first"] <= beat <= piece["first"] + piece["len"]:
+            return piece
+    raise ValueError(f"beat {beat} outside the burst")
+
+
 # -----------------------------------------------------------------------------
 # Mission master
 # -----------------------------------------------------------------------------
@@ -84,6 +116,10 @@ class Master:
         self.w_delay = 0
         self.short = False
         self.ready_rate = 0.8
+        self.w_rate = 0.9
+        self.read_script = []
+        self.write_script = []
+        self.aw_lag = 0
         self.reset()
 
     def reset(self):
@@ -98,7 +134,9 @@ class Master:
         self.w_done = 0
         self.write_index = 0
         self.outstanding = 0
-        self.results = {"okay": 0, "slverr": 0}
+        self.results = {"okay": 0, "slverr": 0, "mixed": 0}
+        self.aw_driven = False
+        self.bursts_done = []
         self.last_r = None
         self.interleaved = 0  # local and controller beats of two IDs, mid-burst
 
@@ -130,13 +168,20 @@ class Master:
             "prot": self.rng.randrange(8), "qos": self.rng.randrange(16),
         }
 
-    def start_write(self, cycle):
-        self.aw_current = self.new_request()
+    def start_write(self, cycle, request=None):
+        self.aw_current = request if request is not None else self.new_request()
         self.aw_current["index"] = self.write_index
+        self.aw_current["aw_start"] = cycle + self.aw_lag
         self.write_index += 1
         if not self.w_delay:
             self.aw_current["w_start"] = cycle + self.rng.randrange(0, 4)
             self.w_bursts.append(self.aw_current)
+
+    def accepted(self, request):
+        request["fragments"] = fragments(request)
+        request["granted"] = 0
+        for piece in request["fragments"]:
+            self.env.requests[piece["addr"]] = (self.source, request, piece)
 
     def drive_request(self, channel, request):
         prefix = channel
@@ -152,13 +197,13 @@ class Master:
         if self.ar_current is not None and value(self.sig["arready"]):
             request = self.ar_current
             self.reads.setdefault(request["id"], []).append(request)
-            self.env.requests[request["addr"]] = (self.source, request)
+            self.accepted(request)
             self.ar_current = None
             self.outstanding += 1
-        if self.aw_current is not None and value(self.sig["awready"]):
+        if self.aw_current is not None and self.aw_driven and value(self.sig["awready"]):
             request = self.aw_current
             self.writes.setdefault(request["id"], []).append(request)
-            self.env.requests[request["addr"]] = (self.source, request)
+            self.accepted(request)
             if self.w_delay:
                 request["w_start"] = cycle + self.w_delay
                 self.w_bursts.append(request)
@@ -185,14 +230,17 @@ class Master:
             return
         request = queue[0]
         beat = self.r_beat.get(ident, 0)
-        forwarded = request["addr"] in self.env.forwarded
+        piece = fragment_of_beat(request, beat)
+        forwarded = piece["addr"] in self.env.forwarded
         if self.last_r is not None and self.last_r[0] != ident \
                 and self.last_r[1] != forwarded and self.r_beat.get(self.last_r[0]):
             self.interleaved += 1
         resp = value(self.sig["rresp"])
         last = value(self.sig["rlast"])
         if forwarded:
-            if resp != OKAY or value(self.sig["rdata"]) != read_data(request["addr"], beat):
+            expected = read_data(piece["addr"], beat - piece["first"])
+            if resp != self.env.resp.get(piece["addr"], OKAY) \
+                    or value(self.sig["rdata"]) != expected:
                 self.env.fail(f"{self.prefix} R ID {ident} beat {beat} of 0x{request['addr']:x} "
                               f"resp {resp} or data differs from the controller's")
         elif resp != SLVERR or value(self.sig["rdata"]) != 0:
@@ -201,11 +249,12 @@ class Master:
             self.env.fail(f"{self.prefix} R ID {ident} rlast {last} on beat {beat} of "
                           f"len {request['len']}")
         self.last_r = (ident, forwarded)
+        request.setdefault("beat_forwarded", []).append(forwarded)
         if last:
             queue.pop(0)
             self.r_beat[ident] = 0
             self.outstanding -= 1
-            self.results["okay" if forwarded else "slverr"] += 1
+            self.count_result(request, request["beat_forwarded"])
         else:
             self.r_beat[ident] = beat + 1
 
@@ -216,28 +265,45 @@ class Master:
             self.env.fail(f"{self.prefix} B for ID {ident} with no write outstanding")
             return
         request = queue.pop(0)
-        forwarded = request["addr"] in self.env.forwarded
+        states = [piece["addr"] in self.env.forwarded for piece in request["fragments"]]
+        expected = max(self.env.resp.get(piece["addr"], OKAY) if state else SLVERR
+                       for piece, state in zip(request["fragments"], states))
         resp = value(self.sig["bresp"])
-        if resp != (OKAY if forwarded else SLVERR):
-            self.env.fail(f"{self.prefix} B ID {ident} resp {resp} for "
-                          f"{'forwarded' if forwarded else 'refused'} write")
+        if resp != expected:
+            self.env.fail(f"{self.prefix} B ID {ident} of 0x{request['addr']:x} resp {resp}, "
+                          f"expected {expected} from fragments forwarded {states}")
         if self.w_done <= request["index"]:
             self.env.fail(f"{self.prefix} B ID {ident} before its last W beat")
         self.outstanding -= 1
-        self.results["okay" if forwarded else "slverr"] += 1
+        self.count_result(request, states)
+
+    def count_result(self, request, states):
+        if all(states):
+            self.results["okay"] += 1
+        elif any(states):
+            self.results["mixed"] += 1
+        else:
+            self.results["slverr"] += 1
+        self.bursts_done.append((request, list(states)))
 
     def drive(self, cycle):
-        if self.ar_current is None and self.rng.random() < self.read_rate:
+        if self.ar_current is None and self.read_script:
+            self.ar_current = self.read_script.pop(0)
+        elif self.ar_current is None and self.rng.random() < self.read_rate:
             self.ar_current = self.new_request()
         self.drive_request("ar", self.ar_current)
-        if self.aw_current is None and self.rng.random() < self.write_rate:
+        if self.aw_current is None and self.write_script:
+            self.start_write(cycle, self.write_script.pop(0))
+        elif self.aw_current is None and self.rng.random() < self.write_rate:
             self.start_write(cycle)
-        self.drive_request("aw", self.aw_current)
+        self.aw_driven = self.aw_current is not None \
+            and (self.aw_driven or cycle >= self.aw_current["aw_start"])
+        self.drive_request("aw", self.aw_current if self.aw_driven else None)
 
         # W may lead its AW, or follow it by w_delay cycles when that is set
         if self.w_current is None and self.w_bursts:
             burst = self.w_bursts[0]
-            if cycle >= burst["w_start"] and self.rng.random() < 0.9:
+            if cycle >= burst["w_start"] and self.rng.random() < self.w_rate:
                 last = int(self.w_beat == burst["len"])
                 self.w_current = (write_data(burst["addr"], self.w_beat),
                                   burst.setdefault("strb", self.rng.getrandbits(64)), last)
@@ -292,7 +358,7 @@ class Bist:
         if self.ar_current is not None and value(dut.bist_ar_ready):
             ident, addr = self.ar_current
             self.reads[ident] = addr
-            self.env.requests[addr] = (SRC_BIST, {"id": ident, "addr": addr})
+            self.env.requests[addr] = (SRC_BIST, {"id": ident, "addr": addr}, None)
             self.ar_current = None
         aw_ready = value(dut.bist_aw_ready)
         if aw_ready != value(dut.bist_w_ready):
@@ -301,7 +367,7 @@ class Bist:
             ident, addr, data, check = self.aw_current
             self.writes[ident] = addr
             self.env.requests[addr] = (SRC_BIST, {"id": ident, "addr": addr, "data": data,
-                                                  "check": check})
+                                                  "check": check}, None)
             self.aw_current = None
         if value(dut.bist_r_valid):
             ident = value(dut.bist_r_id)
@@ -374,6 +440,7 @@ class Controller:
         self.latency = (4, 40)
         self.write_latency = None
         self.response_rate = 0.8
+        self.resp_choices = [OKAY]
         self.reset()
 
     def reset(self):
@@ -388,6 +455,8 @@ class Controller:
         self.outstanding_mission = 0
         self.outstanding_bist = 0
         self.accepted = {"read": 0, "write": 0}
+        self.accepted_by_source = [0, 0, 0, 0]
+        self.w_beat_count = 0
         self.ready = {"ar": 0, "aw": 0, "w": 0}
 
     def idle(self):
@@ -404,7 +473,7 @@ class Controller:
                 self.env.fail(f"controller {kind} for unknown address 0x{addr:x}")
             self.env.forwarded.add(addr)
             return None
-        origin, request = self.env.requests[addr]
+        origin, request, piece = self.env.requests[addr]
         if origin != source:
             self.env.fail(f"controller {kind} 0x{addr:x} source {source}, sent by {origin}")
         if source == SRC_BIST:
@@ -414,9 +483,14 @@ class Controller:
                 self.env.fail(f"controller {kind} BIST ID {local}, expected {request['id']}")
         else:
             expected = dict(request)
+            expected["len"] = piece["len"]
             expected["user"] = 0
             if local != request["id"]:
                 self.env.fail(f"controller {kind} local ID {local}, expected {request['id']}")
+            if piece["index"] < request["granted"]:
+                self.env.fail(f"controller {kind} fragment {piece['index']} of 0x"
+                              f"{request['addr']:x} after fragment {request['granted'] - 1}")
+            request["granted"] = piece["index"] + 1
         for field, seen in fields.items():
             if field != "addr" and seen != expected[field]:
                 self.env.fail(f"controller {kind} 0x{addr:x} field {field} {seen}, "
@@ -437,17 +511,22 @@ class Controller:
             ident, fields = self.request_fields("ar")
             self.check_request("AR", ident, fields)
             self.accepted["read"] += 1
+            self.accepted_by_source[ident >> 7] += 1
+            resp = self.choose_resp(ident, fields["addr"])
             self.reads.setdefault(ident, []).append(
-                {"addr": fields["addr"], "len": fields["len"], "beat": 0,
+                {"addr": fields["addr"], "len": fields["len"], "beat": 0, "resp": resp,
                  "due": cycle + self.rng.randint(*self.latency)})
             self.count(ident, 1)
         if self.ready["aw"] and value(dut.ddr_axi_awvalid):
             ident, fields = self.request_fields("aw")
             self.check_request("AW", ident, fields)
             self.accepted["write"] += 1
-            self.aw_waiting.append({"id": ident, "addr": fields["addr"], "len": fields["len"]})
+            self.accepted_by_source[ident >> 7] += 1
+            self.aw_waiting.append({"id": ident, "addr": fields["addr"], "len": fields["len"],
+                                    "resp": self.choose_resp(ident, fields["addr"])})
             self.count(ident, 1)
         if self.ready["w"] and value(dut.ddr_axi_wvalid):
+            self.w_beat_count += 1
             self.w_beats.append((value(dut.ddr_axi_wdata), value(dut.ddr_axi_wstrb),
                                  value(dut.ddr_axi_wlast), value(dut.ddr_axi_wuser)))
             if self.w_beats[-1][2]:
@@ -460,6 +539,13 @@ class Controller:
         if self.b_current is not None and value(dut.ddr_axi_bready):
             self.b_done()
 
+    def choose_resp(self, ident, addr):
+        if ident >> 7 == SRC_BIST:
+            return OKAY
+        resp = self.rng.choice(self.resp_choices)
+        self.env.resp[addr] = resp
+        return resp
+
     def count(self, ident, step):
         if ident >> 7 == SRC_BIST:
             self.outstanding_bist += step
@@ -468,7 +554,7 @@ class Controller:
 
     def complete_write(self, write, beats, cycle):
         addr = write["addr"]
-        origin, request = self.env.requests.get(addr, (None, None))
+        origin, request, piece = self.env.requests.get(addr, (None, None, None))
         if len(beats) != write["len"] + 1:
             self.env.fail(f"controller W burst of 0x{addr:x} has {len(beats)} beats, "
                           f"AW len {write['len']}")
@@ -476,7 +562,7 @@ class Controller:
             if origin == SRC_BIST:
                 expected = (request["data"], (1 << 64) - 1, 1, request["check"])
             elif origin is not None:
-                expected = (write_data(addr, beat), request["strb"],
+                expected = (write_data(request["addr"], piece["first"] + beat), request["strb"],
                             int(beat == write["len"]), 0)
             elif self.env.foreign_masters:
                 expected = (data, strb, int(beat == write["len"]), 0)
@@ -486,7 +572,8 @@ class Controller:
                 self.env.fail(f"controller W beat {beat} of 0x{addr:x} differs")
                 break
         self.writes.setdefault(write["id"], []).append(
-            {"addr": addr, "due": cycle + self.rng.randint(*(self.write_latency or self.latency))})
+            {"addr": addr, "resp": write["resp"],
+             "due": cycle + self.rng.randint(*(self.write_latency or self.latency))})
 
     def r_done(self):
         ident, entry = self.r_current
@@ -544,7 +631,7 @@ class Controller:
             else:
                 dut.ddr_axi_rdata.value = read_data(entry["addr"], entry["beat"])
                 dut.ddr_axi_ruser.value = read_check(entry["addr"], entry["beat"])
-                dut.ddr_axi_rresp.value = OKAY
+                dut.ddr_axi_rresp.value = entry["resp"]
                 dut.ddr_axi_rlast.value = int(entry["beat"] == entry["len"])
 
         if self.b_current is None and self.strays and self.strays[0][0] == "b":
@@ -559,7 +646,8 @@ class Controller:
         else:
             dut.ddr_axi_bvalid.value = 1
             dut.ddr_axi_bid.value = self.b_current[0]
-            dut.ddr_axi_bresp.value = OKAY
+            entry = self.b_current[1]
+            dut.ddr_axi_bresp.value = OKAY if entry is None else entry["resp"]
 
 
 # -----------------------------------------------------------------------------
@@ -574,6 +662,7 @@ class Env:
         self.errors = []
         self.requests = {}
         self.forwarded = set()
+        self.resp = {}
         self.next_page = 1
         self.masters = [Master(self, 0), Master(self, 1)]
         self.bist = Bist(self)
@@ -726,7 +815,17 @@ class Env:
                   f"controller reads {self.ctrl.reads} writes {self.ctrl.writes} "
                   f"aw {len(self.ctrl.aw_waiting)} w {len(self.ctrl.w_bursts)}")
 
+    def check_fragments(self):
+        """Every fragment of a fully forwarded burst reached the controller."""
+        for master in self.active_masters():
+            for request, states in master.bursts_done:
+                if all(states) and request["granted"] != len(request["fragments"]):
+                    self.fail(f"{master.prefix} burst 0x{request['addr']:x} reached the "
+                              f"controller as {request['granted']} of "
+                              f"{len(request['fragments'])} fragments")
+
     def finish(self, label):
+        self.check_fragments()
         for key, worst in sorted(self.wait_max.items()):
             if key[0] not in ("ar", "aw"):
                 continue
@@ -801,6 +900,13 @@ async def offline_drain(dut):
     env.run_active = 1
     env.bist.rate = 0.6
     await env.run(1000)
+
+    # A BIST request still waiting when run_active drops would never be granted
+    env.bist.rate = 0.0
+    for _ in range(200):
+        if env.bist.ar_current is None and env.bist.aw_current is None:
+            break
+        await env.step()
     env.run_active = 0
     await env.drain()
     if not env.bist.returned:
@@ -879,6 +985,7 @@ async def bist_soft_reset(dut):
     """Soft reset with BIST reads and writes in flight under mission traffic."""
     env = Env(dut, seed=15)
     await env.start()
+    dut.cfg_share.value = 255
     env.ctrl.latency = (40, 100)
     env.bist.rate = 0.7
     for master in env.masters:
@@ -932,6 +1039,14 @@ async def block_reset(dut):
         master.write_rate = 0.4
         master.short = True
     await env.run(400)
+
+    # The token bucket is empty after a reset, so the BIST can transfer in the
+    # first cycle only offline with run_active. The reset is entered that way.
+    env.mode = MODE_OFFLINE
+    env.run_active = 1
+    env.modes = [MODE_OFFLINE, MODE_OFFLINE]
+    dut.cfg_mode.value = MODE_OFFLINE
+    dut.run_active.value = 1
     dut.rst_n.value = 0
     for _ in range(5):
         await RisingEdge(dut.clk)
@@ -944,6 +1059,7 @@ async def block_reset(dut):
     env.ctrl.reset()
     env.requests.clear()
     env.forwarded.clear()
+    env.resp.clear()
 
     # First cycle after reset: requests on every input, responses offered
     for master in env.masters:
@@ -952,6 +1068,7 @@ async def block_reset(dut):
         master.drive_request("ar", request)
         master.start_write(env.cycle + 10)
         master.drive_request("aw", master.aw_current)
+        master.aw_driven = True
         master.sig["wvalid"].value = 0
     env.bist.rate = 1.0
     env.bist.drive()
@@ -963,6 +1080,8 @@ async def block_reset(dut):
                  "bist_ar_ready", "bist_aw_ready", "bist_w_ready"]:
         if not value(getattr(dut, name)):
             env.fail(f"{name} low in the first cycle after reset")
+    env.mode = MODE_ONLINE
+    env.run_active = 0
     env.cycle += 1
     for master in env.masters:
         master.sample(env.cycle)
@@ -1088,8 +1207,9 @@ async def axi_master_ports(dut):
             if write.resp != OKAY:
                 env.fail(f"{PORTS[index]} write resp {write.resp}")
             read = await with_timeout(port.read(addr, length), WATCHDOG_NS, "ns")
-            expected = b"".join(read_data(addr, beat).to_bytes(64, "little")
-                                for beat in range(length // 64))
+            burst = {"addr": addr, "len": length // 64 - 1, "size": 6, "burst": INCR, "lock": 0}
+            expected = b"".join(read_data(piece["addr"], beat).to_bytes(64, "little")
+                                for piece in fragments(burst) for beat in range(piece["len"] + 1))
             if read.resp != OKAY or read.data != expected:
                 env.fail(f"{PORTS[index]} read of 0x{addr:x} differs from the controller's data")
             checked += 1

@@ -5,7 +5,10 @@
 module ow_share_chk
   import ow_pkg::*;
   import ow_share_pkg::*;
-(
+#(
+    parameter int unsigned LANES    = 6,
+    parameter int unsigned BUCKET_W = 12
+) (
     input logic clk,
     input logic rst_n,
 
@@ -60,7 +63,12 @@ module ow_share_chk
     input logic [PORTS-1:0] aw_seq_room,
     input logic [PORTS-1:0] r_local_room,
     input logic [PORTS-1:0] b_local_room,
-    input logic [PORTS-1:0] refuse,
+    input logic [PORTS-1:0] ar_refuse,
+    input logic [PORTS-1:0] aw_refuse,
+    input logic [PORTS-1:0] ar_forward_grant,
+    input logic [PORTS-1:0] aw_forward_grant,
+    input logic [PORTS-1:0] ar_local_grant,
+    input logic [PORTS-1:0] aw_local_grant,
     input logic             worder_room,
 
     // Queues and counts
@@ -73,7 +81,31 @@ module ow_share_chk
     input logic [         PORTS-1:0][    MISSION_IDS-1:0] ar_forwarded,
     input logic [         PORTS-1:0]                      b_ctrl_done,
     input logic [         PORTS-1:0][   MISSION_ID_W-1:0] b_ctrl_done_id,
-    input logic [         PORTS-1:0][    MISSION_IDS-1:0] aw_forwarded
+    input logic [         PORTS-1:0][    MISSION_IDS-1:0] aw_forwarded,
+
+    // Windows, drain and hold
+    input logic                                                                  offline,
+    input window_t [WINDOWS-1:0]                                                 windows,
+    input logic                                                                  commit,
+    input logic    [WINDOWS-1:0]                                                 changed,
+    input logic    [WINDOWS-1:0]                                                 held,
+    input window_t [WINDOWS-1:0]                                                 held_windows,
+    input logic    [WINDOWS-1:0]                                                 draining,
+    input logic    [        1:0][ PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count,
+    input logic                                                                  release_hold,
+    input logic                                                                  bist_ar_valid,
+    input logic                                                                  bist_aw_valid,
+    input logic    [        1:0]                                                 bist_decided,
+    input logic    [  LANES-1:0][RANK_W-1:0]                                     lane_rank,
+    input logic    [  LANES-1:0][ ROW_W-1:0]                                     lane_row,
+
+    input logic [PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_outstanding,
+    input logic [PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_outstanding,
+
+    // Token bucket
+    input logic [BUCKET_W-1:0] bucket_level,
+    input logic                ar_bist_eligible,
+    input logic                aw_bist_eligible
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -150,11 +182,6 @@ module ow_share_chk
         .data (port_bid[p])
     );
 
-    // First W beats ahead of their AW stay inside the two-slot W stage
-    a_credit_bound :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) w_credit[p] <= CREDIT_W'(2))
-    else $error("port %0d W credit %0d", p, w_credit[p]);
-
     a_dispose_room :
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
         aw_present[p] && (w_credit[p] != '0) |-> 32'(dispose_count[p]) < DISPOSE_DEPTH)
@@ -189,18 +216,23 @@ module ow_share_chk
     logic [4:0] ar_wait;
     logic [4:0] aw_wait;
 
-    assign ar_waiting = ar_valid[p] && ar_seq_room[p] && (!refuse[p] || r_local_room[p]);
-    assign aw_waiting = aw_valid[p] && aw_seq_room[p] && (!refuse[p] || b_local_room[p]);
+    logic       ar_local;
+    logic       aw_local;
+
+    assign ar_local   = ar_refuse[p];
+    assign aw_local   = aw_refuse[p];
+    assign ar_waiting = ar_valid[p] && ar_seq_room[p] && !(ar_local && !r_local_room[p]);
+    assign aw_waiting = aw_valid[p] && aw_seq_room[p] && !(aw_local && !b_local_room[p]);
 
     always_ff @(posedge clk) begin
       if (!rst_n || !ar_waiting || ar_grant[p]) begin
         ar_wait <= '0;
-      end else if (ddr_arready || refuse[p]) begin
+      end else if (ddr_arready || ar_local) begin
         ar_wait <= ar_wait + 1'b1;
       end
       if (!rst_n || !aw_waiting || aw_grant[p]) begin
         aw_wait <= '0;
-      end else if ((ddr_awready && worder_room) || refuse[p]) begin
+      end else if ((ddr_awready && worder_room) || aw_local) begin
         aw_wait <= aw_wait + 1'b1;
       end
     end
@@ -253,5 +285,173 @@ module ow_share_chk
   a_bist_data_depth :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) 32'(bist_data_count) <= BIST_W_DEPTH)
   else $error("BIST write data queue over depth");
+
+  // ==========================================================================
+  // Firewall and BIST window check
+  // ==========================================================================
+  // Rank and row of each lane against the windows of the cycle, computed
+  // here without the registered decisions of the unit.
+  localparam int unsigned LANE_BIST_AR = 4;
+  localparam int unsigned LANE_BIST_AW = 5;
+  localparam logic [BUCKET_W-1:0] BUCKET_ONE = BUCKET_W'(256);
+  localparam logic [BUCKET_W-1:0] BUCKET_MAX = BUCKET_W'(2048);
+
+  logic    [  LANES-1:0] lane_closed;
+  logic    [  LANES-1:0] lane_bist_set;
+
+  logic [1:0] unused_bist_closed;
+  logic [3:0] unused_mission_set;
+
+  assign unused_bist_closed = lane_closed[LANE_BIST_AW:LANE_BIST_AR];
+  assign unused_mission_set = lane_bist_set[3:0];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_closed[lane]   = 1'b0;
+      lane_bist_set[lane] = 1'b0;
+      for (int w = 0; w < WINDOWS; w++) begin
+        if (windows[w].valid && (lane_rank[lane] == windows[w].rank)
+            && (lane_row[lane] >= windows[w].row_first)
+            && (lane_row[lane] <= windows[w].row_last)) begin
+          lane_closed[lane] = 1'b1;
+          if (!draining[w]) begin
+            lane_bist_set[lane] = 1'b1;
+          end
+        end
+        if (held[w] && (lane_rank[lane] == held_windows[w].rank)
+            && (lane_row[lane] >= held_windows[w].row_first)
+            && (lane_row[lane] <= held_windows[w].row_last)) begin
+          lane_closed[lane]   = 1'b1;
+          lane_bist_set[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_firewall
+    a_ar_not_into_window :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        !offline && ar_forward_grant[p] |-> !lane_closed[2*p])
+    else $error("port %0d AR fragment forwarded into a closed window", p);
+
+    a_aw_not_into_window :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        !offline && aw_forward_grant[p] |-> !lane_closed[2*p+1])
+    else $error("port %0d AW fragment forwarded into a closed window", p);
+
+    a_ar_refused_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        !offline && ar_local_grant[p] |-> lane_closed[2*p])
+    else $error("port %0d AR fragment refused outside every closed window", p);
+
+    a_aw_refused_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        !offline && aw_local_grant[p] |-> lane_closed[2*p+1])
+    else $error("port %0d AW fragment refused outside every closed window", p);
+  end
+
+  a_bist_ar_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      !offline && bist_ar_grant |-> lane_bist_set[LANE_BIST_AR])
+  else $error("BIST AR forwarded outside the BIST set");
+
+  a_bist_aw_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      !offline && bist_aw_grant |-> lane_bist_set[LANE_BIST_AW])
+  else $error("BIST AW forwarded outside the BIST set");
+
+  // A decided BIST lane keeps the rank and row it was decided on, because
+  // the request waits unchanged until its grant.
+  for (genvar lane = LANE_BIST_AR; lane < LANES; lane++) begin : g_lane
+    logic              request_valid;
+    logic [RANK_W-1:0] decided_rank;
+    logic [ ROW_W-1:0] decided_row;
+
+    assign request_valid = (lane == LANE_BIST_AR) ? bist_ar_valid : bist_aw_valid;
+
+    always_ff @(posedge clk) begin
+      if (request_valid) begin
+        decided_rank <= lane_rank[lane];
+        decided_row  <= lane_row[lane];
+      end
+    end
+
+    a_decision_current :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        bist_decided[lane-LANE_BIST_AR] && request_valid
+        |-> (lane_rank[lane] == decided_rank) && (lane_row[lane] == decided_row))
+    else $error("lane %0d granted on a decision for another row", lane);
+  end
+
+  // ==========================================================================
+  // Hold and drain
+  // ==========================================================================
+  a_held_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      commit |-> (changed & held) == '0)
+  else $error("commit changed window still held, mask %b", changed & held);
+
+  a_commit_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      commit |-> draining == '0)
+  else $error("commit during a drain");
+
+  // The BIST set loses a held window only while the BIST presents no
+  // request, so a BIST decision made a cycle earlier still holds at the grant.
+  a_release_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      release_hold && (held != '0) |-> !bist_ar_valid && !bist_aw_valid)
+  else $error("held window released with a BIST request waiting");
+
+  for (genvar c = 0; c < 2; c++) begin : g_drain_channel
+    for (genvar p = 0; p < PORTS; p++) begin : g_drain_port
+      for (genvar id = 0; id < MISSION_IDS; id++) begin : g_drain_id
+        logic [OUTSTANDING_W-1:0] forward_count;
+        logic [OUTSTANDING_W-1:0] last_count;
+        logic                     last_commit;
+
+        assign forward_count = (c == 0) ? ar_outstanding[p][id] : aw_outstanding[p][id];
+
+        always_ff @(posedge clk) begin
+          last_count  <= drain_count[c][p][id];
+          last_commit <= commit;
+        end
+
+        a_drain_no_wrap :
+        assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+            !last_commit |-> drain_count[c][p][id] <= last_count)
+        else $error("drain count %0d/%0d/%0d went up", c, p, id);
+
+        a_drain_within_forward :
+        assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+            drain_count[c][p][id] <= forward_count)
+        else $error("drain count %0d/%0d/%0d above its forward count", c, p, id);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Token bucket
+  // ==========================================================================
+  logic [BUCKET_W:0] bucket_spend;
+
+  assign bucket_spend = (BUCKET_W + 1)'(bist_ar_grant) * (BUCKET_W + 1)'(BUCKET_ONE)
+      + (BUCKET_W + 1)'(bist_aw_grant) * (BUCKET_W + 1)'(BUCKET_ONE);
+
+  a_bucket_max :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      bucket_level <= BUCKET_MAX)
+  else $error("bucket level 0x%0h above eight tokens", bucket_level);
+
+  // Below two tokens an eligible BIST read keeps the BIST write out of AW
+  a_bucket_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      !offline && (bucket_level < 2 * BUCKET_ONE) && ar_bist_eligible |-> !aw_bist_eligible)
+  else $error("BIST write eligible beside a BIST read with less than two tokens");
+
+  a_bucket_covers_grants :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      !offline |-> bucket_spend <= (BUCKET_W + 1)'(bucket_level))
+  else $error("BIST grants beyond the bucket level 0x%0h", bucket_level);
 
 endmodule

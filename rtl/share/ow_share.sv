@@ -21,16 +21,21 @@ module ow_share
   // ==========================================================================
   // Mode
   // ==========================================================================
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
   logic                           offline;
   logic                           bist_flush;
-  logic                           bist_allowed;
-  logic [PORTS-1:0]               refuse;
+  logic                           bist_stopped;
+  logic                           bist_base;
+  logic                           bist_ar_allowed;
+  logic                           bist_aw_allowed;
+  logic [      1:0]               refuse_resp;
   logic [PORTS-1:0][WEIGHT_W-1:0] weight;
 
-  assign offline      = cfg.mode == MODE_OFFLINE;
-  assign bist_allowed = rst_n && !bist_flush && (!offline || run.run_active);
-  assign refuse       = {PORTS{offline}};
-  assign weight       = {cfg.weight_cpu, cfg.weight_tm};
+  assign offline     = cfg.mode == MODE_OFFLINE;
+  assign bist_base   = rst_n && !bist_flush && !bist_stopped;
+  assign refuse_resp = offline ? RESP_SLVERR : RESP_DECERR;
+  assign weight      = {cfg.weight_cpu, cfg.weight_tm};
 
   // ==========================================================================
   // Mission ports
@@ -182,6 +187,10 @@ module ow_share
   logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_issue_seq;
   logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_complete_seq;
   logic [    PORTS-1:0]                                      aw_idle;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_outstanding;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_outstanding;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_complete_last;
+  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    b_complete_last;
 
   logic [    PORTS-1:0]                                      ar_forward_grant;
   logic [    PORTS-1:0]                                      ar_local_grant;
@@ -203,6 +212,7 @@ module ow_share
         .issue_valid  (ar_grant[p]),
         .issue_id     (ar_head[p].id),
         .issue_forward(ar_forward_grant[p]),
+        .issue_last   (ar_head[p].last_fragment),
         .ctrl_done    (r_ctrl_done[p]),
         .ctrl_done_id (r_ctrl_done_id[p]),
         .local_done   (r_local_done[p]),
@@ -211,6 +221,8 @@ module ow_share
         .forwarded    (ar_forwarded[p]),
         .issue_seq    (ar_issue_seq[p]),
         .complete_seq (ar_complete_seq[p]),
+        .complete_last(ar_complete_last[p]),
+        .outstanding  (ar_outstanding[p]),
         .idle         (ar_idle[p])
     );
 
@@ -220,6 +232,7 @@ module ow_share
         .issue_valid  (aw_grant[p]),
         .issue_id     (aw_head[p].id),
         .issue_forward(aw_forward_grant[p]),
+        .issue_last   (aw_head[p].last_fragment),
         .ctrl_done    (b_ctrl_done[p]),
         .ctrl_done_id (b_ctrl_done_id[p]),
         .local_done   (b_local_done[p]),
@@ -228,6 +241,8 @@ module ow_share
         .forwarded    (aw_forwarded[p]),
         .issue_seq    (aw_issue_seq[p]),
         .complete_seq (aw_complete_seq[p]),
+        .complete_last(b_complete_last[p]),
+        .outstanding  (aw_outstanding[p]),
         .idle         (aw_idle[p])
     );
   end
@@ -236,6 +251,8 @@ module ow_share
   // Read requests
   // ==========================================================================
   logic     [PORTS-1:0] ar_request;
+  logic                 ar_bist_eligible;
+  logic     [PORTS-1:0] ar_refuse;
   logic                 ar_last_bist;
   logic     [PORTS-1:0] ar_seq_room;
   logic     [PORTS-1:0] r_local_room;
@@ -253,11 +270,11 @@ module ow_share
       .bist_valid     (bist.ar_valid),
       .bist_id        (bist.ar_id),
       .bist_addr      (bist.ar_addr),
-      .bist_allowed   (bist_allowed),
+      .bist_allowed   (bist_ar_allowed),
       .bist_room      (1'b1),
       .mission_valid  (ar_valid),
       .mission_head   (ar_head),
-      .mission_refuse (refuse),
+      .mission_refuse (ar_refuse),
       .local_room     (r_local_room),
       .seq_room       (ar_seq_room),
       .forward_room   (1'b1),
@@ -267,6 +284,7 @@ module ow_share
       .ddr_valid      (ddr_ar_valid),
       .ddr_ready      (ddr.arready),
       .ddr_req        (ddr_ar),
+      .bist_request   (ar_bist_eligible),
       .mission_request(ar_request),
       .last_bist      (ar_last_bist)
   );
@@ -290,6 +308,8 @@ module ow_share
   // Write requests
   // ==========================================================================
   logic     [         PORTS-1:0]                   aw_request;
+  logic                                            aw_bist_eligible;
+  logic     [         PORTS-1:0]                   aw_refuse;
   logic                                            aw_last_bist;
   logic     [         PORTS-1:0]                   aw_seq_room;
   logic     [         PORTS-1:0]                   b_local_room;
@@ -326,11 +346,11 @@ module ow_share
       .bist_valid     (bist_write_valid),
       .bist_id        (bist.aw_id),
       .bist_addr      (bist.aw_addr),
-      .bist_allowed   (bist_allowed),
+      .bist_allowed   (bist_aw_allowed),
       .bist_room      (worder_room && bist_data_room),
       .mission_valid  (aw_valid),
       .mission_head   (aw_head),
-      .mission_refuse (refuse),
+      .mission_refuse (aw_refuse),
       .local_room     (b_local_room),
       .seq_room       (aw_seq_room),
       .forward_room   (worder_room),
@@ -340,6 +360,7 @@ module ow_share
       .ddr_valid      (ddr_aw_valid),
       .ddr_ready      (ddr.awready),
       .ddr_req        (ddr_aw),
+      .bist_request   (aw_bist_eligible),
       .mission_request(aw_request),
       .last_bist      (aw_last_bist)
   );
@@ -447,12 +468,14 @@ module ow_share
         .accept_id    (ar_head[p].id),
         .accept_seq   (ar_issue_seq[p][ar_head[p].id]),
         .accept_len   (ar_head[p].len),
-        .accept_resp  (RESP_SLVERR),
+        .accept_last  (ar_head[p].last_fragment),
+        .accept_resp  (refuse_resp),
         .room         (r_local_room[p]),
         .free_slot    (r_free_slot_unused),
         .w_done       (1'b0),
         .w_done_slot  ('0),
         .complete_seq (ar_complete_seq[p]),
+        .complete_last(ar_complete_last[p]),
         .ctrl_valid   (r_route_valid[p]),
         .ctrl_ready   (r_route_ready[p]),
         .ctrl_id      (r_route_id),
@@ -516,12 +539,14 @@ module ow_share
         .accept_id    (aw_head[p].id),
         .accept_seq   (aw_issue_seq[p][aw_head[p].id]),
         .accept_len   (8'd0),
-        .accept_resp  (RESP_SLVERR),
+        .accept_last  (aw_head[p].last_fragment),
+        .accept_resp  (refuse_resp),
         .room         (b_local_room[p]),
         .free_slot    (b_free_slot[p]),
         .w_done       (local_w_done[p]),
         .w_done_slot  (local_w_slot[p]),
         .complete_seq (aw_complete_seq[p]),
+        .complete_last(b_complete_last[p]),
         .ctrl_valid   (b_route_valid[p]),
         .ctrl_ready   (b_route_ready[p]),
         .ctrl_id      (b_route_id),
@@ -603,11 +628,9 @@ module ow_share
 
   assign ctl.stray_count = stray_count;
   assign ctl.ev_stray    = stray_event;
-  assign run.fatal       = stray_event;
-  assign run.fatal_code  = stray_event ? ERR_STRAY : ERR_NONE;
 
   // ==========================================================================
-  // Drain status
+  // Offline drain status
   // ==========================================================================
   logic mission_drained;
 
@@ -622,20 +645,232 @@ module ow_share
   assign run.mission_drained = mission_drained;
 
   // ==========================================================================
-  // Firewall lanes and window status
+  // Window decode lanes
   // ==========================================================================
-  // Windows are not built yet. The decode lanes carry the mission heads so
-  // the map decoder sees real addresses, and nothing is refused or counted.
-  assign fwdec.addr[0]       = ar_head[PORT_TM].addr;
-  assign fwdec.addr[1]       = aw_head[PORT_TM].addr;
-  assign fwdec.addr[2]       = ar_head[PORT_CPU].addr;
-  assign fwdec.addr[3]       = aw_head[PORT_CPU].addr;
+  localparam int unsigned MISSION_LANES = 4;
+  localparam int unsigned BIST_LANES = 2;
+  localparam int unsigned BIST_AR = 0;
+  localparam int unsigned BIST_AW = 1;
 
-  assign ctl.ev_outside      = 1'b0;
-  assign ctl.violation_count = '0;
-  assign ctl.violation_addr  = '0;
-  assign ctl.ev_violation    = 1'b0;
-  assign ctl.drain_busy      = 1'b0;
-  assign ctl.windows_closed  = '0;
+  logic [MISSION_LANES-1:0] mission_closed;
+  logic [   BIST_LANES-1:0] bist_valid;
+  logic [   BIST_LANES-1:0] bist_grant;
+  logic [   BIST_LANES-1:0] bist_decided;
+  logic [   BIST_LANES-1:0] bist_allowed;
+
+  // Lanes 2p and 2p+1 carry the AR and AW heads of port p, lanes 4 and 5
+  // the BIST requests
+  for (genvar p = 0; p < PORTS; p++) begin : g_lane
+    assign fwdec.addr[2*p]   = ar_head[p].addr;
+    assign fwdec.addr[2*p+1] = aw_head[p].addr;
+  end
+
+  assign fwdec.addr[MISSION_LANES+BIST_AR] = bist.ar_addr;
+  assign fwdec.addr[MISSION_LANES+BIST_AW] = bist.aw_addr;
+  assign bist_valid                        = {bist.aw_valid, bist.ar_valid};
+  assign bist_grant                        = {bist_aw_grant, bist_ar_grant};
+
+  // ==========================================================================
+  // Windows, drain and hold
+  // ==========================================================================
+  logic                                                                 bist_outstanding;
+  logic                                                                 drain_busy;
+  logic    [WINDOWS-1:0]                                                held;
+  window_t [WINDOWS-1:0]                                                held_windows;
+  logic    [WINDOWS-1:0]                                                draining;
+  logic    [        1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count;
+  logic                                                                 release_hold;
+
+  // A presented request counts as outstanding, so a hold is released only
+  // with no BIST request anywhere between the engine and the controller.
+  assign bist_outstanding = (bist_read_outstanding != '0) || (bist_write_outstanding != '0)
+      || bist.ar_valid || bist.aw_valid;
+
+  ow_share_win #(
+      .MISSION_LANES(MISSION_LANES),
+      .BIST_LANES   (BIST_LANES),
+      .CHANNELS     (2)
+  ) u_win (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .windows       (cfg.windows),
+      .commit        (cfg.window_commit),
+      .changed       (cfg.window_changed),
+      .added         (cfg.window_new),
+      .lane_rank     (fwdec.rank),
+      .lane_row      (fwdec.row),
+      .mission_closed(mission_closed),
+      .bist_valid    (bist_valid),
+      .bist_grant    (bist_grant),
+      .bist_decided  (bist_decided),
+      .bist_allowed  (bist_allowed),
+      .ar_outstanding(ar_outstanding),
+      .aw_outstanding(aw_outstanding),
+      .ar_forward    (ar_forward_grant),
+      .ar_forward_id ({ar_head[PORT_CPU].id, ar_head[PORT_TM].id}),
+      .aw_forward    (aw_forward_grant),
+      .aw_forward_id ({aw_head[PORT_CPU].id, aw_head[PORT_TM].id}),
+      .r_done        (r_ctrl_done),
+      .r_done_id     (r_ctrl_done_id),
+      .b_done        (b_ctrl_done),
+      .b_done_id     (b_ctrl_done_id),
+      .bist_busy     (bist_outstanding),
+      .engine_idle   (run.engine_idle),
+      .drain_busy    (drain_busy),
+      .held          (held),
+      .held_windows  (held_windows),
+      .draining      (draining),
+      .drain_count   (drain_count),
+      .release_hold  (release_hold)
+  );
+
+  assign ctl.drain_busy       = drain_busy;
+  assign run.drain_busy       = drain_busy;
+  assign ctl.windows_closed   = held;
+  assign ctl.bist_outstanding = bist_outstanding;
+
+  // ==========================================================================
+  // Firewall
+  // ==========================================================================
+  // Offline refuses every fragment. Online, a fragment is refused when its
+  // head lies in a closed window in the cycle of its grant.
+  for (genvar p = 0; p < PORTS; p++) begin : g_firewall
+    assign ar_refuse[p] = offline || mission_closed[2*p];
+    assign aw_refuse[p] = offline || mission_closed[2*p+1];
+  end
+
+  // Violations, AR before AW for the address
+  logic                  ar_violation;
+  logic                  aw_violation;
+  logic [          31:0] violation_count;
+  logic [          31:0] violation_plus_one;
+  logic [          31:0] violation_plus_two;
+  logic                  violation_event;
+  logic [AXI_ADDR_W-1:0] violation_addr;
+  logic [AXI_ADDR_W-1:0] ar_local_addr;
+  logic [AXI_ADDR_W-1:0] aw_local_addr;
+
+  assign ar_violation = !offline && (ar_local_grant != '0);
+  assign aw_violation = !offline && (aw_local_grant != '0);
+  assign ar_local_addr = ar_local_grant[PORT_CPU] ? ar_head[PORT_CPU].addr : ar_head[PORT_TM].addr;
+  assign aw_local_addr = aw_local_grant[PORT_CPU] ? aw_head[PORT_CPU].addr : aw_head[PORT_TM].addr;
+
+  assign violation_plus_one = (violation_count == '1) ? '1 : (violation_count + 32'd1);
+  assign violation_plus_two = (violation_count >= 32'hFFFF_FFFE) ? '1 : (violation_count + 32'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      violation_count <= '0;
+      violation_event <= 1'b0;
+      violation_addr  <= '0;
+    end else begin
+      violation_event <= ar_violation || aw_violation;
+      if (ar_violation && aw_violation) begin
+        violation_count <= violation_plus_two;
+      end else if (ar_violation || aw_violation) begin
+        violation_count <= violation_plus_one;
+      end
+      if (ar_violation) begin
+        violation_addr <= ar_local_addr;
+      end else if (aw_violation) begin
+        violation_addr <= aw_local_addr;
+      end
+    end
+  end
+
+  assign ctl.violation_count = violation_count;
+  assign ctl.ev_violation    = violation_event;
+  assign ctl.violation_addr  = violation_addr;
+
+  // ==========================================================================
+  // Token bucket
+  // ==========================================================================
+  // A head held by its own port does not wait: no W beat yet (aw_valid low),
+  // its ID at the limit, or its local responder full.
+  localparam int unsigned BUCKET_W = 12;
+  localparam int unsigned BUCKET_FRACTION_W = 8;
+
+  logic                one_token;
+  logic                two_tokens;
+  logic [BUCKET_W-1:0] bucket_level;
+  logic [   PORTS-1:0] ar_waits;
+  logic [   PORTS-1:0] aw_waits;
+  logic                mission_waits;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_waits
+    assign ar_waits[p] = ar_valid[p] && ar_seq_room[p] && !(ar_refuse[p] && !r_local_room[p]);
+    assign aw_waits[p] = aw_valid[p] && aw_seq_room[p] && !(aw_refuse[p] && !b_local_room[p]);
+  end
+
+  assign mission_waits = (ar_waits != '0) || (aw_waits != '0);
+
+  ow_share_bucket #(
+      .LEVEL_W   (BUCKET_W),
+      .FRACTION_W(BUCKET_FRACTION_W)
+  ) u_bucket (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctl.soft_reset),
+      .share        (cfg.share),
+      .w_beat       (ddr.wvalid && ddr.wready),
+      .r_beat       (ddr.rvalid && ddr.rready),
+      .mission_waits(mission_waits),
+      .ar_spend     (bist_ar_grant && !offline),
+      .aw_spend     (bist_aw_grant && !offline),
+      .one_token    (one_token),
+      .two_tokens   (two_tokens),
+      .level        (bucket_level)
+  );
+
+  // ==========================================================================
+  // BIST window check
+  // ==========================================================================
+  // A BIST request may be granted online once its lane has decided it lies
+  // in the BIST set and a token is there. With less than two tokens an
+  // eligible BIST read keeps the BIST write out of AW arbitration, so a
+  // waiting mission fragment takes that AW grant.
+  logic ar_outside;
+  logic aw_outside;
+  logic outside_event;
+
+  assign bist_ar_allowed = offline ? (bist_base && run.run_active)
+      : (bist_base && bist_decided[BIST_AR] && bist_allowed[BIST_AR] && one_token);
+  assign bist_aw_allowed = offline ? (bist_base && run.run_active)
+      : (bist_base && bist_decided[BIST_AW] && bist_allowed[BIST_AW] && one_token
+         && (two_tokens || !ar_bist_eligible));
+
+  assign ar_outside = !offline && bist_base && bist.ar_valid
+      && bist_decided[BIST_AR] && !bist_allowed[BIST_AR];
+  assign aw_outside = !offline && bist_base && bist.aw_valid
+      && bist_decided[BIST_AW] && !bist_allowed[BIST_AW];
+
+  // The BIST stays stopped until a reset clears the engine, so one request
+  // outside raises one event.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bist_stopped  <= 1'b0;
+      outside_event <= 1'b0;
+    end else begin
+      bist_stopped  <= !ctl.soft_reset && (bist_stopped || ar_outside || aw_outside);
+      outside_event <= ar_outside || aw_outside;
+    end
+  end
+
+  assign ctl.ev_outside = outside_event;
+
+  // ==========================================================================
+  // Fatal errors
+  // ==========================================================================
+  assign run.fatal = stray_event || outside_event;
+
+  always_comb begin
+    if (outside_event) begin
+      run.fatal_code = ERR_OUTSIDE;
+    end else if (stray_event) begin
+      run.fatal_code = ERR_STRAY;
+    end else begin
+      run.fatal_code = ERR_NONE;
+    end
+  end
 
 endmodule

@@ -12,12 +12,13 @@ module ow_share_local
     input logic clk,
     input logic rst_n,
 
-    // Refused request taken in
+    // Refused fragment taken in
     input  logic                     accept_valid,
     input  logic [ MISSION_ID_W-1:0] accept_id,
     input  logic [OUTSTANDING_W-1:0] accept_seq,
     input  logic [              7:0] accept_len,
     input  logic [              1:0] accept_resp,
+    input  logic                     accept_last,
     output logic                     room,
     output logic [ LOCAL_SLOT_W-1:0] free_slot,
 
@@ -27,6 +28,7 @@ module ow_share_local
 
     // Completion counts of this port and channel
     input logic [MISSION_IDS-1:0][OUTSTANDING_W-1:0] complete_seq,
+    input logic [MISSION_IDS-1:0]                    complete_last,
 
     // Controller responses routed to this port
     input  logic                    ctrl_valid,
@@ -44,7 +46,7 @@ module ow_share_local
     output logic                    out_last,
     output logic [      DATA_W-1:0] out_data,
 
-    // Completions
+    // Fragment completions
     output logic                    ctrl_done,
     output logic [MISSION_ID_W-1:0] ctrl_done_id,
     output logic                    local_done,
@@ -62,6 +64,7 @@ module ow_share_local
   logic [SLOTS-1:0][OUTSTANDING_W-1:0] slot_seq;
   logic [SLOTS-1:0][              7:0] slot_len;
   logic [SLOTS-1:0][              1:0] slot_resp;
+  logic [SLOTS-1:0]                    slot_last;
 
   // Next answer of its ID
   logic [SLOTS-1:0]                    slot_due;
@@ -86,7 +89,7 @@ module ow_share_local
   assign room = !(&slot_valid);
 
   // ==========================================================================
-  // Local burst in progress
+  // Local fragment in progress
   // ==========================================================================
   logic                    active;
   logic [LOCAL_SLOT_W-1:0] active_slot;
@@ -158,8 +161,34 @@ module ow_share_local
       slot_seq[free_slot]  <= accept_seq;
       slot_len[free_slot]  <= READ ? accept_len : 8'd0;
       slot_resp[free_slot] <= accept_resp;
+      slot_last[free_slot] <= accept_last;
     end
   end
+
+  // ==========================================================================
+  // Fragment position
+  // ==========================================================================
+  // A write fragment that is not the last of its burst sends no B. Its
+  // response is folded into the worst response of its ID and taken at once,
+  // without the output stage.
+  logic ctrl_held;
+  logic ctrl_eligible;
+  logic ctrl_burst_last;
+  logic local_burst_last;
+  logic ctrl_fold;
+  logic local_fold;
+  logic ctrl_offer;
+  logic local_offer;
+
+  assign ctrl_held        = |slot_holds_ctrl;
+  assign ctrl_eligible    = ctrl_valid && !ctrl_held;
+  assign ctrl_burst_last  = complete_last[ctrl_id];
+  assign local_burst_last = slot_last[active_slot];
+
+  assign ctrl_fold        = !READ && ctrl_eligible && !ctrl_burst_last;
+  assign local_fold       = !READ && active && !local_burst_last;
+  assign ctrl_offer       = ctrl_eligible && (READ || ctrl_burst_last);
+  assign local_offer      = active && (READ || local_burst_last);
 
   // ==========================================================================
   // Merge
@@ -167,25 +196,22 @@ module ow_share_local
   // A controller response waits while a local answer of the same ID is due,
   // so responses of one ID leave in request order. Local beats of other IDs
   // may pass between controller beats.
-  logic ctrl_held;
-  logic ctrl_eligible;
-  logic choose_local;
-  logic prefer_local;
-  logic stalled;
-  logic stalled_local;
-
-  assign ctrl_held     = |slot_holds_ctrl;
-  assign ctrl_eligible = ctrl_valid && !ctrl_held;
+  logic       choose_local;
+  logic       prefer_local;
+  logic       stalled;
+  logic       stalled_local;
+  logic [1:0] source_resp;
+  logic [1:0] worst_resp;
 
   // A stalled beat keeps its source, so the output stays persistent when
   // the other source turns up meanwhile.
   always_comb begin
     if (stalled) begin
       choose_local = stalled_local;
-    end else if (active && ctrl_eligible) begin
+    end else if (local_offer && ctrl_offer) begin
       choose_local = prefer_local;
     end else begin
-      choose_local = active;
+      choose_local = local_offer;
     end
   end
 
@@ -199,14 +225,22 @@ module ow_share_local
     end
   end
 
-  assign out_valid  = active || ctrl_eligible;
-  assign out_id     = choose_local ? slot_id[active_slot] : ctrl_id;
-  assign out_resp   = choose_local ? slot_resp[active_slot] : ctrl_resp;
-  assign out_last   = choose_local ? local_last : ctrl_last;
-  assign out_data   = choose_local ? '0 : ctrl_data;
+  assign source_resp = choose_local ? slot_resp[active_slot] : ctrl_resp;
 
-  assign local_take = out_ready && choose_local && active;
-  assign ctrl_ready = out_ready && !choose_local && !ctrl_held;
+  assign out_valid   = local_offer || ctrl_offer;
+  assign out_id      = choose_local ? slot_id[active_slot] : ctrl_id;
+  assign out_resp    = READ ? source_resp : ((source_resp > worst_resp) ? source_resp : worst_resp);
+  assign out_data    = choose_local ? '0 : ctrl_data;
+
+  if (READ) begin : g_read_last
+    assign out_last = choose_local ? (local_last && local_burst_last)
+                    : (ctrl_last && ctrl_burst_last);
+  end else begin : g_write_last
+    assign out_last = 1'b1;
+  end
+
+  assign local_take = (out_ready && choose_local && local_offer) || local_fold;
+  assign ctrl_ready = (out_ready && !choose_local && !ctrl_held) || ctrl_fold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -215,6 +249,41 @@ module ow_share_local
       prefer_local <= !choose_local;
     end
   end
+
+  // ==========================================================================
+  // Worst write response per ID
+  // ==========================================================================
+  // Codes rank by value (DECERR, SLVERR, EXOKAY, OKAY). The burst's B takes
+  // the worst of its fragments and clears the register of its ID.
+  logic [MISSION_IDS-1:0][1:0] worst;
+
+  if (READ) begin : g_no_worst
+    assign worst = '0;
+  end else begin : g_worst
+    for (genvar id = 0; id < MISSION_IDS; id++) begin : g_id
+      logic send_hit;
+      logic ctrl_hit;
+      logic local_hit;
+
+      assign send_hit  = out_valid && out_ready && (out_id == MISSION_ID_W'(id));
+      assign ctrl_hit  = ctrl_fold && (ctrl_id == MISSION_ID_W'(id));
+      assign local_hit = local_fold && (slot_id[active_slot] == MISSION_ID_W'(id));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          worst[id] <= RESP_OKAY;
+        end else if (send_hit) begin
+          worst[id] <= RESP_OKAY;
+        end else if (ctrl_hit && (ctrl_resp > worst[id])) begin
+          worst[id] <= ctrl_resp;
+        end else if (local_hit && (slot_resp[active_slot] > worst[id])) begin
+          worst[id] <= slot_resp[active_slot];
+        end
+      end
+    end
+  end
+
+  assign worst_resp    = worst[out_id];
 
   // ==========================================================================
   // Completions

@@ -19,12 +19,19 @@ package ow_share_pkg;
   localparam int unsigned DISPOSE_COUNT_W = $clog2(DISPOSE_DEPTH + 1);
   localparam int unsigned BIST_W_COUNT_W = $clog2(BIST_W_DEPTH + 1);
 
+  // Mission bursts are cut into fragments of this many beats
+  localparam int unsigned FRAGMENT_BEATS = 2;
+  localparam int unsigned BURST_BEATS_W = 9;
+  localparam int unsigned PAGE_OFFSET_W = 12;
+  localparam int unsigned BALANCE_W = BURST_BEATS_W + 1;
+
   localparam int unsigned PORT_TM = 0;
   localparam int unsigned PORT_CPU = 1;
 
   // ==========================================================================
   // AXI response codes and fixed BIST fields
   // ==========================================================================
+  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_BEAT = 3'd6;
@@ -42,6 +49,7 @@ package ow_share_pkg;
     logic [3:0]              cache;
     logic [2:0]              prot;
     logic [3:0]              qos;
+    logic                    last_fragment;
   } mission_req_t;
 
   typedef struct packed {

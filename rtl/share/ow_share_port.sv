@@ -45,18 +45,26 @@ module ow_share_port
   // ==========================================================================
   // Input stages
   // ==========================================================================
-  mission_req_t ar_in;
-  mission_req_t aw_in;
-  mission_w_t   w_in;
-  logic         ar_in_ready;
-  logic         aw_in_ready;
-  logic         w_in_ready;
-  logic         aw_stage_valid;
-  logic         w_stage_valid;
-  logic         w_stage_ready;
-  mission_w_t   w_stage;
+  localparam int unsigned CHANNELS = 2;
+  localparam int unsigned CHANNEL_AR = 0;
+  localparam int unsigned CHANNEL_AW = 1;
 
-  assign ar_in = '{
+  mission_req_t [CHANNELS-1:0] burst_in;
+  logic         [CHANNELS-1:0] burst_in_valid;
+  logic         [CHANNELS-1:0] burst_in_ready;
+  logic         [CHANNELS-1:0] burst_valid;
+  logic         [CHANNELS-1:0] burst_pop;
+  mission_req_t [CHANNELS-1:0] burst;
+  mission_w_t                  w_in;
+  logic                        w_in_ready;
+  logic                        w_buffer_valid;
+  logic                        w_buffer_ready;
+  mission_w_t                  w_buffer;
+  logic                        w_stage_valid;
+  logic                        w_stage_ready;
+  mission_w_t                  w_stage;
+
+  assign burst_in[CHANNEL_AR] = '{
           id: axi.arid,
           addr: axi.araddr,
           len: axi.arlen,
@@ -65,10 +73,11 @@ module ow_share_port
           lock: axi.arlock,
           cache: axi.arcache,
           prot: axi.arprot,
-          qos: axi.arqos
+          qos: axi.arqos,
+          last_fragment: 1'b0
       };
 
-  assign aw_in = '{
+  assign burst_in[CHANNEL_AW] = '{
           id: axi.awid,
           addr: axi.awaddr,
           len: axi.awlen,
@@ -77,36 +86,29 @@ module ow_share_port
           lock: axi.awlock,
           cache: axi.awcache,
           prot: axi.awprot,
-          qos: axi.awqos
+          qos: axi.awqos,
+          last_fragment: 1'b0
       };
 
+  assign burst_in_valid[CHANNEL_AR] = axi.arvalid && rst_n;
+  assign burst_in_valid[CHANNEL_AW] = axi.awvalid && rst_n;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_burst_stage
+    ow_eb #(
+        .WIDTH($bits(mission_req_t))
+    ) u_stage (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (burst_in_valid[c]),
+        .in_ready (burst_in_ready[c]),
+        .in_data  (burst_in[c]),
+        .out_valid(burst_valid[c]),
+        .out_ready(burst_pop[c]),
+        .out_data (burst[c])
+    );
+  end
+
   assign w_in = '{data: axi.wdata, strb: axi.wstrb, last: axi.wlast};
-
-  ow_eb #(
-      .WIDTH($bits(mission_req_t))
-  ) u_ar_stage (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (axi.arvalid && rst_n),
-      .in_ready (ar_in_ready),
-      .in_data  (ar_in),
-      .out_valid(ar_valid),
-      .out_ready(ar_grant),
-      .out_data (ar_head)
-  );
-
-  ow_eb #(
-      .WIDTH($bits(mission_req_t))
-  ) u_aw_stage (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (axi.awvalid && rst_n),
-      .in_ready (aw_in_ready),
-      .in_data  (aw_in),
-      .out_valid(aw_stage_valid),
-      .out_ready(aw_grant),
-      .out_data (aw_head)
-  );
 
   ow_eb #(
       .WIDTH($bits(mission_w_t))
@@ -116,81 +118,203 @@ module ow_share_port
       .in_valid (axi.wvalid && rst_n),
       .in_ready (w_in_ready),
       .in_data  (w_in),
-      .out_valid(w_stage_valid),
-      .out_ready(w_stage_ready),
-      .out_data (w_stage)
+      .out_valid(w_buffer_valid),
+      .out_ready(w_buffer_ready),
+      .out_data (w_buffer)
   );
 
-  assign axi.arready = ar_in_ready && rst_n;
-  assign axi.awready = aw_in_ready && rst_n;
-  assign axi.wready  = w_in_ready && rst_n;
-
-  // ==========================================================================
-  // First W beats ahead of their AW
-  // ==========================================================================
-  // A write joins AW arbitration only once its first W beat has entered the
-  // port, so a master that holds back W never blocks the write-order queue.
-  logic w_take_in;
-  logic w_next_first;
-  logic credit_up;
-
-  assign w_take_in = axi.wvalid && w_in_ready && rst_n;
-  assign credit_up = w_take_in && w_next_first;
+  // One more W register ahead of the disposition. A fragment's grant is
+  // seen by the disposition queue two cycles after its first beat enters,
+  // and this register lets that beat arrive then, so the beats of one port
+  // stream without a bubble at each fragment.
+  assign w_buffer_ready = !w_stage_valid || w_stage_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w_next_first <= 1'b1;
-      w_credit     <= '0;
-    end else begin
-      if (w_take_in) begin
-        w_next_first <= axi.wlast;
-      end
-      w_credit <= w_credit + CREDIT_W'(credit_up) - CREDIT_W'(aw_grant);
+      w_stage_valid <= 1'b0;
+    end else if (w_buffer_ready) begin
+      w_stage_valid <= w_buffer_valid;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (w_buffer_ready && w_buffer_valid) begin
+      w_stage <= w_buffer;
+    end
+  end
+
+  assign axi.arready = burst_in_ready[CHANNEL_AR] && rst_n;
+  assign axi.awready = burst_in_ready[CHANNEL_AW] && rst_n;
+  assign axi.wready  = w_in_ready && rst_n;
+
+  // ==========================================================================
+  // Fragment heads
+  // ==========================================================================
+  // The head is a register loaded from the burst stage, so the arbiters and
+  // the firewall decode see flop outputs. The next fragment is computed from
+  // the head and loaded on its grant, one fragment a cycle.
+  localparam logic [7:0] FRAGMENT_LEN = 8'(FRAGMENT_BEATS - 1);
+  localparam logic [7:0] FRAGMENT_BEATS_LEN = 8'(FRAGMENT_BEATS);
+
+  logic         [CHANNELS-1:0]      head_valid;
+  mission_req_t [CHANNELS-1:0]      head;
+  logic         [CHANNELS-1:0][7:0] head_rest;
+  logic         [CHANNELS-1:0]      head_grant;
+
+  assign head_grant[CHANNEL_AR] = ar_grant;
+  assign head_grant[CHANNEL_AW] = aw_grant;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_fragment
+    logic                             split;
+    logic                             advance;
+    mission_req_t                     first;
+    logic         [              7:0] first_rest;
+    mission_req_t                     next;
+    logic         [              7:0] next_rest;
+    logic         [PAGE_OFFSET_W-1:0] beat_mask;
+    logic         [PAGE_OFFSET_W-1:0] next_offset;
+
+    assign burst_pop[c] = !head_valid[c] || (head_grant[c] && head[c].last_fragment);
+    assign advance = head_grant[c] && !head[c].last_fragment;
+
+    // First fragment of a burst
+    assign split = (burst[c].burst == BURST_INCR) && !burst[c].lock
+        && (burst[c].len >= FRAGMENT_BEATS_LEN);
+
+    always_comb begin
+      first               = burst[c];
+      first.len           = split ? FRAGMENT_LEN : burst[c].len;
+      first.last_fragment = !split;
+      first_rest          = split ? (burst[c].len - FRAGMENT_LEN) : 8'd0;
+    end
+
+    // Following fragment, from the aligned address, inside its 4 KB page
+    assign beat_mask = (PAGE_OFFSET_W'(1) << head[c].size) - 1'b1;
+    assign next_offset = (head[c].addr[PAGE_OFFSET_W-1:0] & ~beat_mask)
+        + (PAGE_OFFSET_W'(FRAGMENT_BEATS) << head[c].size);
+
+    always_comb begin
+      next = head[c];
+      next.addr[PAGE_OFFSET_W-1:0] = next_offset;
+      next.len = (head_rest[c] > FRAGMENT_BEATS_LEN) ? FRAGMENT_LEN : (head_rest[c] - 1'b1);
+      next.last_fragment = head_rest[c] <= FRAGMENT_BEATS_LEN;
+      next_rest = (head_rest[c] > FRAGMENT_BEATS_LEN) ? (head_rest[c] - FRAGMENT_BEATS_LEN) : 8'd0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_valid[c] <= 1'b0;
+        head[c]       <= '0;
+        head_rest[c]  <= '0;
+      end else if (burst_pop[c]) begin
+        head_valid[c] <= burst_valid[c];
+        head[c]       <= first;
+        head_rest[c]  <= first_rest;
+      end else if (advance) begin
+        head[c]      <= next;
+        head_rest[c] <= next_rest;
+      end
+    end
+  end
+
+  assign ar_valid   = head_valid[CHANNEL_AR];
+  assign ar_head    = head[CHANNEL_AR];
+  assign aw_present = head_valid[CHANNEL_AW];
+  assign aw_head    = head[CHANNEL_AW];
+
+  // ==========================================================================
+  // W beat balance
+  // ==========================================================================
+  // Beats that entered the port less the beats claimed by granted AW
+  // fragments. A fragment joins arbitration once its first beat is in, so a
+  // master that holds back W never blocks the write-order queue. The value
+  // stays within [-255, 3] because unclaimed beats wait in the three W
+  // registers.
+  logic                 w_take_in;
+  logic [BALANCE_W-1:0] balance;
+  logic [BALANCE_W-1:0] balance_in;
+  logic [BALANCE_W-1:0] balance_claimed;
+  logic                 balance_positive;
+
+  assign w_take_in       = axi.wvalid && w_in_ready && rst_n;
+  assign balance_in      = balance + BALANCE_W'(w_take_in);
+  assign balance_claimed = balance_in - BALANCE_W'(aw_head.len) - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      balance <= '0;
+    end else if (aw_grant) begin
+      balance <= balance_claimed;
+    end else begin
+      balance <= balance_in;
+    end
+  end
+
+  assign balance_positive = !balance[BALANCE_W-1] && (balance != '0);
+  assign w_credit         = balance_positive ? CREDIT_W'(balance) : '0;
 
   // ==========================================================================
   // W disposition in AW order
   // ==========================================================================
-  logic     dispose_room;
-  logic     dispose_valid;
-  logic     dispose_pop;
-  dispose_t dispose_head;
-  logic     w_stage_take;
+  typedef struct packed {
+    dispose_t   dispose;
+    logic [7:0] len;
+  } fragment_dispose_t;
+
+  fragment_dispose_t       dispose_in;
+  logic                    dispose_room;
+  logic                    dispose_valid;
+  logic                    dispose_pop;
+  fragment_dispose_t       dispose_head;
+  logic                    w_stage_take;
+  logic              [7:0] w_beat_index;
+  logic                    w_fragment_last;
+
+  assign dispose_in = '{dispose: aw_dispose, len: aw_head.len};
 
   ow_fifo #(
-      .WIDTH($bits(dispose_t)),
+      .WIDTH($bits(fragment_dispose_t)),
       .DEPTH(DISPOSE_DEPTH)
   ) u_dispose (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (aw_grant),
       .in_ready (dispose_room),
-      .in_data  (aw_dispose),
+      .in_data  (dispose_in),
       .out_valid(dispose_valid),
       .out_ready(dispose_pop),
       .out_data (dispose_head),
       .count    (dispose_count)
   );
 
-  assign aw_present = aw_stage_valid;
-  assign aw_valid = aw_stage_valid && (w_credit != '0) && dispose_room;
+  assign aw_valid = aw_present && balance_positive && dispose_room;
 
-  assign w_valid = w_stage_valid && dispose_valid && !dispose_head.local_answer;
-  assign w_beat = w_stage;
+  assign w_valid  = w_stage_valid && dispose_valid && !dispose_head.dispose.local_answer;
+  assign w_beat   = '{data: w_stage.data, strb: w_stage.strb, last: w_fragment_last};
 
   always_comb begin
-    if (dispose_valid && dispose_head.local_answer) begin
+    if (dispose_valid && dispose_head.dispose.local_answer) begin
       w_stage_ready = 1'b1;
     end else begin
       w_stage_ready = dispose_valid && w_ready;
     end
   end
 
-  assign w_stage_take = w_stage_valid && w_stage_ready;
-  assign dispose_pop  = w_stage_take && w_stage.last;
-  assign local_w_done = dispose_pop && dispose_head.local_answer;
-  assign local_w_slot = dispose_head.slot;
+  // Beat within the fragment
+  assign w_fragment_last = w_beat_index == dispose_head.len;
+  assign w_stage_take    = w_stage_valid && w_stage_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_beat_index <= '0;
+    end else if (w_stage_take) begin
+      w_beat_index <= w_fragment_last ? 8'd0 : (w_beat_index + 1'b1);
+    end
+  end
+
+  assign dispose_pop  = w_stage_take && w_fragment_last;
+  assign local_w_done = dispose_pop && dispose_head.dispose.local_answer;
+  assign local_w_slot = dispose_head.dispose.slot;
 
   // ==========================================================================
   // Output stages

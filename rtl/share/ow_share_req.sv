@@ -36,7 +36,8 @@ module ow_share_req
     input  logic     ddr_ready,
     output ddr_req_t ddr_req,
 
-    // Checker view
+    // BIST eligible this cycle, and the checker view
+    output logic             bist_request,
     output logic [PORTS-1:0] mission_request,
     output logic             last_bist
 );
@@ -44,7 +45,6 @@ module ow_share_req
   // ==========================================================================
   // Eligibility
   // ==========================================================================
-  logic             bist_request;
   logic             out_room;
   logic [PORTS-1:0] mission_grant;
 
@@ -126,5 +126,12 @@ module ow_share_req
       .out_ready(ddr_ready),
       .out_data (ddr_req)
   );
+
+  // The fragment position matters to the trackers only
+  logic [PORTS-1:0] unused_last_fragment;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_unused
+    assign unused_last_fragment[p] = mission_head[p].last_fragment;
+  end
 
 endmodule
