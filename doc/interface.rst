@@ -767,9 +767,11 @@ never sees a read and a write to one address outstanding together.
 
 Steps on different addresses are otherwise independent and their ops may
 reach the controller in any order, so the log is in read-return order and not
-in program order. Passes that only read are not fenced, so reads of one
-address from consecutive read-only passes may reach the controller in either
-order. The record of a failing read names that read's own element, op and
+in program order. Passes that only read are not fenced, so the reads of one
+address from a run of read-only passes with no fenced boundary between them
+may reach the controller, and return, in any order, however many passes
+apart. Such a run can be long, because a diagnostic loop of a read-only
+element repeats without a fence until ABORT. The record of a failing read names that read's own element, op and
 iteration.
 
 10.2 Mission traffic

@@ -2,6 +2,7 @@
 # ow_ref.py : transaction-level reference model of the BIST engine
 # ============================================================================
 
+import sys
 from collections import defaultdict
 
 M64  = (1 << 64) - 1
@@ -45,6 +46,7 @@ COUNT_SAT   = 0xFFFF
 WORD_SAT    = 0xFFFFFFFF
 ITER_MOD    = 2048
 PROG_DEPTH  = 64
+RUN_AHEAD   = 64
 
 REG = {
     "ID": 0x000, "CTRL": 0x004, "MODE": 0x008, "STATUS": 0x00C,
@@ -304,6 +306,9 @@ class Config:
         self.storm_col = 0
         self.bitmap_rank = 0
         self.bitmap_first = 0
+        self.diag = 0
+        self.windows = None
+        self.diag_repeats = 64
 
     def registers(self):
         """(offset, value) pairs that program this configuration."""
@@ -319,6 +324,7 @@ class Config:
             (REG["GEOM_BANK"], geo.col | (geo.ba << 8) | (geo.bg << 12) | (geo.rank << 16)),
             (REG["STORM"], self.storm_lane | (self.storm_row << 8) | (self.storm_col << 16)),
             (REG["BITMAP_BASE"], self.bitmap_first | (self.bitmap_rank << 24)),
+            (REG["DIAG"], self.diag),
         ]
         for index, rng in enumerate(self.ranges):
             for word, value in enumerate(rng.registers()):
@@ -406,7 +412,7 @@ def walk(rng, fast, down):
 
 class Step:
     __slots__ = ("phys", "ops", "background", "element", "iteration", "pass_index",
-                 "index_in_pass", "pass_size")
+                 "index_in_pass", "pass_size", "chain")
 
     def __init__(self, phys, ops, background, element_index, iteration, pass_index):
         self.phys = phys
@@ -417,6 +423,7 @@ class Step:
         self.pass_index = pass_index
         self.index_in_pass = 0
         self.pass_size = 0
+        self.chain = pass_index
 
 
 class ProgramRun:
@@ -424,13 +431,47 @@ class ProgramRun:
 
     def __init__(self):
         self.passes = []
+        self.fences = []
         self.error = ERR_NONE
         self.error_index = 0
         self.ended = False
+        self.diagnostic = False
+        self.read_only_chains = set()
 
     def steps(self):
         for steps in self.passes:
             yield from steps
+
+    def add_pass(self, steps, fence=False):
+        """Append a pass. fence marks a pass that waits for every earlier op (PAUSE)."""
+        self.passes.append(steps)
+        self.fences.append(fence)
+
+    def link_chains(self):
+        """Number the chains of passes that the ordering rules leave unfenced.
+
+        A pass boundary is fenced when either pass writes, and a PAUSE waits
+        for every earlier op. Consecutive read-only passes are not fenced, so
+        the reads of one address in them may reach the controller in either
+        order, and they form one chain.
+        """
+        chain = -1
+        previous_writes = True
+        self.read_only_chains = set()
+        for index, steps in enumerate(self.passes):
+            writes = any(write for step in steps if step.background is not None
+                         for write, _ in step.ops)
+            if writes or previous_writes or self.fences[index]:
+                chain += 1
+            for step in steps:
+                step.chain = chain
+            if not writes and steps:
+                self.read_only_chains.add(chain)
+            previous_writes = writes or self.fences[index]
+        for steps in self.passes:
+            if any(write for step in steps if step.background is not None
+                   for write, _ in step.ops):
+                self.read_only_chains.discard(steps[0].chain)
 
 
 def _range_ok(rng, geometry):
@@ -442,10 +483,65 @@ def _range_ok(rng, geometry):
     return True
 
 
+def _in_window(cfg, rank_first, rank_last, row_first, row_last):
+    """True when the rows lie inside one valid window of the set the model was given."""
+    if cfg.mode == MODE_OFFLINE or cfg.windows is None:
+        return True
+    for valid, rank, first, last in cfg.windows:
+        if (valid and rank_first == rank_last == rank and first <= row_first
+                and row_last <= last):
+            return True
+    return False
+
+
+def _diagnostic(store, cfg, run):
+    """Repeats of the ELEMENT at DIAG (section 6.6), as many as cfg.diag_repeats."""
+    run.diagnostic = True
+    pc = cfg.diag & 0x3F
+    instr = store[pc]
+    if (instr >> 60) & 0xF != OP_ELEMENT:
+        run.error, run.error_index = ERR_OPCODE, pc
+        return run
+    count = (instr >> 8) & 7
+    if count == 0 or count > 6:
+        run.error, run.error_index = ERR_EMPTY, pc
+        return run
+    rng = cfg.ranges[instr & 3]
+    if not _range_ok(rng, cfg.geometry):
+        run.error, run.error_index = ERR_RANGE, pc
+        return run
+    if not _in_window(cfg, rng.first.rank, rng.last.rank, rng.first.row, rng.last.row):
+        run.error, run.error_index = ERR_WINDOW, pc
+        return run
+    ops = [(bool((instr >> (11 + 2 * k)) & 1), bool((instr >> (12 + 2 * k)) & 1))
+           for k in range(count)]
+    background = (instr >> 5) & 7
+    if background > BG_KEYED:
+        background = BG_SOLID
+    addresses = walk(rng, (instr >> 3) & 3, bool((instr >> 2) & 1))
+    for repeat in range(cfg.diag_repeats):
+        steps = [Step(phys, ops, background, pc, repeat % ITER_MOD, repeat)
+                 for phys in addresses]
+        for index, step in enumerate(steps):
+            step.index_in_pass = index
+            step.pass_size = len(steps)
+        run.add_pass(steps)
+    run.link_chains()
+    return run
+
+
 def interpret(program, cfg, max_steps=2_000_000):
+    run = _interpret(program, cfg, max_steps)
+    run.link_chains()
+    return run
+
+
+def _interpret(program, cfg, max_steps):
     """Run the program store in program order (sections 6.1 to 6.5)."""
     store = list(program) + [end()] * (PROG_DEPTH - len(program))
     run = ProgramRun()
+    if cfg.mode == MODE_DIAG:
+        return _diagnostic(store, cfg, run)
     stack = []
     pc = 0
     total = 0
@@ -470,6 +566,9 @@ def interpret(program, cfg, max_steps=2_000_000):
             if not _range_ok(rng, cfg.geometry):
                 run.error, run.error_index = ERR_RANGE, pc
                 return run
+            if not _in_window(cfg, rng.first.rank, rng.last.rank, rng.first.row, rng.last.row):
+                run.error, run.error_index = ERR_WINDOW, pc
+                return run
             ops = [(bool((instr >> (11 + 2 * k)) & 1), bool((instr >> (12 + 2 * k)) & 1))
                    for k in range(count)]
             background = (instr >> 5) & 7
@@ -482,7 +581,7 @@ def interpret(program, cfg, max_steps=2_000_000):
             for index, step in enumerate(steps):
                 step.index_in_pass = index
                 step.pass_size = len(steps)
-            run.passes.append(steps)
+            run.add_pass(steps)
             total += len(steps)
             if total > max_steps:
                 raise RuntimeError("program too long for the reference model")
@@ -502,15 +601,22 @@ def interpret(program, cfg, max_steps=2_000_000):
             pairs = (instr >> 40) & 0xFFFFF
             rank, bg, ba = (instr >> 38) & 3, (instr >> 36) & 3, (instr >> 34) & 3
             rows = (instr & 0x1FFFF, (instr >> 17) & 0x1FFFF)
+            geo = cfg.geometry
+            if rank > geo.rank or bg > geo.bg or ba > geo.ba or max(rows) > geo.row:
+                run.error, run.error_index = ERR_RANGE, pc
+                return run
+            if not _in_window(cfg, rank, rank, min(rows), max(rows)):
+                run.error, run.error_index = ERR_WINDOW, pc
+                return run
             steps = []
             for _ in range(pairs):
                 for row in rows:
                     steps.append(Step(Phys(rank, bg, ba, row, 0), [(False, False)], None,
                                       pc, iteration, len(run.passes)))
-            run.passes.append(steps)
+            run.add_pass(steps)
 
         elif opcode == OP_PAUSE:
-            run.passes.append([])
+            run.add_pass([], fence=True)
 
         else:
             run.error, run.error_index = ERR_OPCODE, pc
@@ -531,7 +637,8 @@ def interpret(program, cfg, max_steps=2_000_000):
 # Program-order reads per address
 # ============================================================================
 class ReadOp:
-    __slots__ = ("step", "op", "background", "invert", "expected_bus", "last_write_bus")
+    __slots__ = ("step", "op", "background", "invert", "expected_bus", "last_write_bus",
+                 "position")
 
     def __init__(self, step, op, background, invert):
         self.step = step
@@ -540,6 +647,16 @@ class ReadOp:
         self.invert = invert
         self.expected_bus = None
         self.last_write_bus = None
+        self.position = 0
+
+    @property
+    def chain(self):
+        return self.step.chain
+
+    @property
+    def label(self):
+        """ELEMENT, OP and ITERATION of the read's log record."""
+        return (self.step.element, self.op, self.step.iteration)
 
 
 class ProgramOrder:
@@ -547,6 +664,7 @@ class ProgramOrder:
 
     def __init__(self, run, cfg):
         self.cfg = cfg
+        self.read_only_chains = run.read_only_chains
         self.reads = defaultdict(list)
         self.writes = defaultdict(list)
         self.write_count = 0
@@ -558,6 +676,7 @@ class ProgramOrder:
                 if step.background is None:
                     read = ReadOp(step, index, None, False)
                     read.last_write_bus = last_write.get(addr)
+                    read.position = len(self.reads[addr])
                     self.reads[addr].append(read)
                     self.read_total += 1
                     continue
@@ -568,8 +687,19 @@ class ProgramOrder:
                 else:
                     read = ReadOp(step, index, step.background, invert)
                     read.last_write_bus = last_write.get(addr)
+                    read.position = len(self.reads[addr])
                     self.reads[addr].append(read)
                     self.read_total += 1
+
+    def chain_reads(self, addr, read):
+        """Reads of an address in the chain of a read, in program order."""
+        reads = self.reads[addr]
+        first = last = read.position
+        while first > 0 and reads[first - 1].chain == read.chain:
+            first -= 1
+        while last + 1 < len(reads) and reads[last + 1].chain == read.chain:
+            last += 1
+        return reads[first:last + 1]
 
     def expected_bus(self, read):
         if read.expected_bus is None and read.background is not None:
@@ -661,6 +791,12 @@ class FailureMap:
         self.row_fails = [0] * ROW_ENTRIES
         self.write_err_count = 0
         self.werr_first = None
+
+    def clone(self):
+        other = FailureMap.__new__(FailureMap)
+        for name, value in self.__dict__.items():
+            setattr(other, name, list(value) if isinstance(value, list) else value)
+        return other
 
     def write_error(self, local_id, addr, resp):
         self.write_err_count = min(self.write_err_count + 1, WORD_SAT)
@@ -811,6 +947,12 @@ class ReferenceModel:
     compare and the failure map in return order. Mismatches between the
     stream and the program (a read the program does not have) are collected
     in errors.
+
+    Reads of one address in a chain of unfenced read-only passes may reach
+    the controller in either order, so such a read is given every read of the
+    chain that it can be. The failure map is then run with the read in program
+    order, and resolve() later searches for an assignment of reads to returns
+    that gives the design's registers.
     """
 
     def __init__(self, cfg, program):
@@ -825,19 +967,32 @@ class ReferenceModel:
         self.in_flight = {}
         self.errors = []
         self.returns = []
+        self.events = []
+        self.ambiguous = False
+        self.search_nodes = 0
 
     def on_ar(self, axi_id, addr):
         index = self.issued[addr]
         reads = self.order.reads.get(addr, [])
+        candidates = []
         if index >= len(reads):
             self.errors.append(f"AR id {axi_id:#x} to {addr:#x}: read {index} not in program")
             read = None
         else:
             read = reads[index]
+            chain = ([] if read.chain not in self.order.read_only_chains
+                     else self.order.chain_reads(addr, read))
+            if len(chain) > 1:
+                # Any earlier read of the chain that no return has taken, and later ones as
+                # far as the reads in flight and the engine's buffers let the walk run ahead
+                reach = index + 1 + len(self.in_flight) + RUN_AHEAD
+                candidates = [other for other in chain if other.position <= reach]
+            else:
+                candidates = [read]
         self.issued[addr] += 1
         if axi_id in self.in_flight:
             self.errors.append(f"AR id {axi_id:#x} issued while outstanding")
-        self.in_flight[axi_id] = (addr, read)
+        self.in_flight[axi_id] = (addr, read, candidates)
         return read
 
     def on_aw(self, addr):
@@ -850,22 +1005,38 @@ class ReferenceModel:
             return None
         return writes[index]
 
+    def _effects(self, phys, data_bus, resp, candidates):
+        """(read, (dq, beats, qual, compared)) for each read that a return can be."""
+        cache = {}
+        choices = []
+        for read in candidates:
+            compared = read.background is not None
+            key = (read.background, read.invert) if compared and resp == 0 else None
+            if key not in cache:
+                if key is None:
+                    cache[key] = (0, 0, 0)
+                else:
+                    expected = expected_burst(self.cfg.seed, self.cfg.bg_word, phys,
+                                              read.background, read.invert)
+                    cache[key] = compare(expected, bus_to_burst(data_bus))
+            choices.append((read, cache[key] + (compared,)))
+        return choices
+
     def on_r(self, axi_id, data_bus, resp):
         entry = self.in_flight.pop(axi_id, None)
         if entry is None:
             self.errors.append(f"R id {axi_id:#x} not outstanding")
             return None
-        addr, read = entry
+        addr, read, candidates = entry
         if read is None:
             return None
         step = read.step
         phys = self.cfg.map.decode(addr)
-        compared = read.background is not None
-        dq = beats = qual = 0
-        if compared and resp == 0:
-            expected = expected_burst(self.cfg.seed, self.cfg.bg_word, phys,
-                                      read.background, read.invert)
-            dq, beats, qual = compare(expected, bus_to_burst(data_bus))
+        choices = self._effects(phys, data_bus, resp, candidates)
+        if len(candidates) > 1:
+            self.ambiguous = True
+        self.events.append((addr, phys, resp, choices))
+        dq, beats, qual, compared = next(effect for other, effect in choices if other is read)
         self.fmap.process(phys, resp, step.element, read.op, step.iteration, dq, beats,
                           qual, compared)
         self.returns.append((axi_id, addr, dq))
@@ -874,6 +1045,154 @@ class ReferenceModel:
     def on_b(self, axi_id, addr, resp):
         if resp != 0:
             self.fmap.write_error(axi_id & 0x7F, addr, resp)
+
+    # ------------------------------------------------------------------------
+    # Read order in unfenced read-only chains
+    # ------------------------------------------------------------------------
+    def resolve(self, seen, problems_of, budget=400_000):
+        """Search the reads of the ambiguous returns for the design's registers.
+
+        seen holds the design's registers as TopEnv.results() reads them, and
+        problems_of(fmap) lists the mismatches of a finished failure map. A
+        return may be any read of its chain that no other return took. A
+        logged record must name one of these reads, and a read whose record
+        is not seen is matched to a free read of its chain at the end. The
+        matching failure map replaces fmap and [] is returned. Otherwise the
+        mismatches of the program-order run are returned, with a note when
+        the search ran out of budget.
+        """
+        if not self.ambiguous:
+            return problems_of(self.fmap)
+        eager = self.fmap
+        log_words = seen.get("LOG", [])
+        want_fails = seen.get("FAIL_COUNT")
+        events = self.events
+        count = len(events)
+
+        # fails still possible and still certain from each event on
+        most = [0] * (count + 1)
+        least = [0] * (count + 1)
+        for index in range(count - 1, -1, -1):
+            _, _, resp, choices = events[index]
+            fails = [resp == 0 and effect[3] and effect[0] != 0 for _, effect in choices]
+            most[index] = most[index + 1] + int(any(fails))
+            least[index] = least[index + 1] + int(all(fails))
+
+        def groups(choices, named):
+            found = {}
+            for read, effect in choices:
+                if id(read) in named:
+                    continue
+                found.setdefault(effect, []).append(read)
+            return list(found.items())
+
+        def apply(fmap, event, reads, effect, named, free):
+            addr, phys, resp, choices = event
+            dq, beats, qual, compared = effect
+            logged = len(fmap.log)
+            first = reads[0]
+            fmap.process(phys, resp, *first.label, dq, beats, qual, compared)
+            if len(choices) == 1:
+                if len(fmap.log) > logged and (logged >= len(log_words)
+                                               or fmap.log[-1].pack() != log_words[logged]):
+                    return False
+                return True
+            if len(fmap.log) > logged:
+                if logged >= len(log_words):
+                    return False
+                wanted = LogRecord.unpack(log_words[logged])
+                label = (wanted.element, wanted.op, wanted.iteration)
+                match = next((read for read in reads if read.label == label), None)
+                if match is None:
+                    return False
+                record = fmap.log[-1]
+                record.element, record.op, record.iteration = label
+                if record.pack() != log_words[logged]:
+                    return False
+                named.add(id(match))
+            else:
+                key = (addr, first.chain)
+                free.append((key, frozenset(id(read) for read in reads)))
+            return True
+
+        def matchable(named, free):
+            by_chain = defaultdict(list)
+            for key, allowed in free:
+                by_chain[key].append(allowed - named)
+            for sets in by_chain.values():
+                owner = {}
+
+                def augment(index, visited):
+                    for read in sets[index]:
+                        if read in visited:
+                            continue
+                        visited.add(read)
+                        if read not in owner or augment(owner[read], visited):
+                            owner[read] = index
+                            return True
+                    return False
+
+                for index in range(len(sets)):
+                    if not augment(index, set()):
+                        return False
+            return True
+
+        self.search_nodes = 0
+        result = {"fmap": None, "exhausted": False}
+
+        def search(index, fmap, named, free):
+            while index < count:
+                self.search_nodes += 1
+                if self.search_nodes > budget:
+                    result["exhausted"] = True
+                    return False
+                if want_fails is not None and not (fmap.fail_count + least[index] <= want_fails
+                                                   <= fmap.fail_count + most[index]):
+                    return False
+                if len(fmap.log) > len(log_words):
+                    return False
+                options = groups(events[index][3], named)
+                if not options:
+                    return False
+                if len(options) == 1:
+                    effect, reads = options[0]
+                    if not apply(fmap, events[index], reads, effect, named, free):
+                        return False
+                    index += 1
+                    continue
+                for effect, reads in options:
+                    branch = fmap.clone()
+                    branch_named = set(named)
+                    branch_free = list(free)
+                    if (apply(branch, events[index], reads, effect, branch_named, branch_free)
+                            and search(index + 1, branch, branch_named, branch_free)):
+                        return True
+                    if result["exhausted"]:
+                        return False
+                return False
+            if not matchable(named, free):
+                return False
+            fmap.write_err_count = eager.write_err_count
+            fmap.werr_first = eager.werr_first
+            if problems_of(fmap):
+                return False
+            result["fmap"] = fmap
+            return True
+
+        sys.setrecursionlimit(max(sys.getrecursionlimit(), 20_000))
+        start = FailureMap(self.cfg.storm_lane, self.cfg.storm_row, self.cfg.storm_col,
+                           self.cfg.bitmap_rank, self.cfg.bitmap_first)
+        if search(0, start, set(), []):
+            self.fmap = result["fmap"]
+            return []
+        problems = problems_of(eager)
+        if result["exhausted"]:
+            problems.append(f"reference model: no read order found within {budget} search steps "
+                            f"over {count} returns, so the log could not be checked")
+        elif not problems:
+            problems.append("reference model: no read order of the unfenced read-only passes "
+                            "gives the design's log")
+        return problems
 
     def expected_status(self):
         if self.run.error:
@@ -1004,6 +1323,54 @@ def self_check():
     banked.process(Phys(1, 2, 1, 0, 3), 0, 1, 0, 0, 1, 1, 1)
     assert banked.bank_rows[9] == 16
     assert banked.classify() == [CLASS_BANK] * 16 + [CLASS_CELL, CLASS_CELL]
+
+    # reads of back-to-back read-only passes returned out of program order
+    chained = Config()
+    chained.seed = 0x1234
+    chained.bg_word = 0x5A5A
+    chained.ranges[0] = Range(Phys(0, 0, 0, 0, 0), Phys(0, 0, 0, 0, 1))
+    program = [element(0, ops="w0"), element(0, ops="r0"), element(0, ops="r1"),
+               element(0, ops="w0"), end()]
+    run = interpret(program, chained)
+    assert [steps[0].chain for steps in run.passes] == [0, 1, 1, 2]
+    model = ReferenceModel(chained, program)
+    first, second = (chained.map.encode(Phys(0, 0, 0, 0, col)) for col in (0, 1))
+    stored = {addr: burst_to_bus(expected_burst(chained.seed, chained.bg_word,
+                                                chained.map.decode(addr), BG_SOLID, False))
+              for addr in (first, second)}
+    design = FailureMap()
+    order = [(first, 1), (second, 0), (second, 1), (first, 0)]
+    for number, (addr, element_index) in enumerate(order):
+        model.on_ar(number, addr)
+        model.on_r(number, stored[addr], 0)
+        invert = element_index == 1
+        expected = expected_burst(chained.seed, chained.bg_word, chained.map.decode(addr),
+                                  BG_SOLID, invert)
+        design.process(chained.map.decode(addr), 0, 1 + element_index, 0, 0,
+                       *compare(expected, bus_to_burst(stored[addr])))
+    seen = {"LOG": [record.pack() for record in design.log], "FAIL_COUNT": design.fail_count}
+
+    def mismatches(fmap):
+        return [] if [record.pack() for record in fmap.log] == seen["LOG"] else ["log"]
+
+    assert model.ambiguous and mismatches(model.fmap)
+    assert model.resolve(seen, mismatches) == [] and mismatches(model.fmap) == []
+    wrong = dict(seen, LOG=[seen["LOG"][0]] * 2)
+    assert model.resolve(wrong, lambda fmap: ["log"] if [r.pack() for r in fmap.log]
+                         != wrong["LOG"] else []) != []
+
+    # diagnostic repeats of a read-only element form one chain
+    chained.mode = MODE_DIAG
+    chained.diag = 1
+    chained.diag_repeats = 4
+    run = interpret(program, chained)
+    assert run.diagnostic and len(run.passes) == 4
+    assert {steps[0].chain for steps in run.passes} == {0}
+    assert [steps[0].iteration for steps in run.passes] == [0, 1, 2, 3]
+    chained.diag = 3
+    assert len({steps[0].chain for steps in interpret(program, chained).passes}) == 4
+    chained.diag = 4
+    assert interpret(program, chained).error == ERR_OPCODE
     print("ow_ref self-check passed")
 
 

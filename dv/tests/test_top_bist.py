@@ -3,6 +3,7 @@
 # ============================================================================
 
 import random
+import time
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
@@ -68,7 +69,12 @@ async def run_program(env, cfg, program, faults=(), expect_state=STATE_DONE,
     if bench.ids.outstanding(0):
         problems.append(f"{bench.ids.outstanding(0)} BIST IDs never answered")
     seen = await env.results()
-    problems += bench.compare(seen)
+    began = time.monotonic()
+    problems += bench.compare_resolved(seen)
+    if bench.reference.ambiguous:
+        env.dut._log.info(f"read order of unfenced read-only passes found in "
+                          f"{bench.reference.search_nodes} search steps, "
+                          f"{time.monotonic() - began:.1f} s")
     bench.seen = seen
     bench.status = status
     env.dut._log.info(f"run: {status}, {bench.requests.bist_reads} reads and "
@@ -455,12 +461,6 @@ def random_program(rng):
             program.append(loop(len(program) + body, rng.randint(1, 3)))
             continue
         ops = [(rng.random() < 0.5, rng.random() < 0.5) for _ in range(rng.randint(1, 6))]
-        # Every pass writes, so a fence separates any two passes. Reads of one
-        # address in back-to-back read-only passes may be issued in either
-        # order, and then the AR stream cannot tell which read is which.
-        if not any(write for write, _ in ops):
-            position = rng.randrange(len(ops))
-            ops[position] = (True, ops[position][1])
         program.append(element(rng.randint(0, 3), rng.random() < 0.5, rng.randint(0, 2),
                                rng.randint(0, 7), ops))
     # a loop whose body runs past the program's last element ends at that element
@@ -562,7 +562,7 @@ async def random_aborts(dut):
         if bench.ids.outstanding(0):
             found.append(f"{bench.ids.outstanding(0)} BIST IDs never answered")
         seen = await env.results()
-        found += bench.compare(seen)
+        found += bench.compare_resolved(seen)
         dut._log.info(f"run {run}: ABORT after {wait} cycles, {held} held, {status}, "
                       f"{issued} of {total} ops issued")
         problems += [f"run {run}: {line}" for line in found]
@@ -635,7 +635,7 @@ async def element_fence(dut):
         if status.state != STATE_DONE:
             problems.append(f"range {range_sel}: {status}")
         seen = await env.results()
-        problems += [f"range {range_sel}: {line}" for line in bench.compare(seen)]
+        problems += [f"range {range_sel}: {line}" for line in bench.compare_resolved(seen)]
         if seen["FAIL_COUNT"]:
             problems.append(f"range {range_sel}: {seen['FAIL_COUNT']} fails on a good memory")
     report(dut, "element_fence", problems)
@@ -698,7 +698,7 @@ async def abort_with_w_owed(dut):
         problems.append("every op of the program was issued, ABORT had no effect")
     problems += bench.scoreboard_errors()
     seen = await env.results()
-    problems += bench.compare(seen)
+    problems += bench.compare_resolved(seen)
     dut._log.info(f"abort: {owed} writes owed W at ABORT, {bench.requests.bist_reads} reads "
                   f"and {bench.requests.bist_writes} writes of {total} ops issued, "
                   f"{seen['READ_COUNT']} reads returned")

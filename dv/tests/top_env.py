@@ -368,6 +368,16 @@ class BistBench:
                                 f"seen {LogRecord.unpack(seen['LOG'][index])}")
         return problems
 
+    def compare_resolved(self, seen):
+        """compare(), once the model has matched the reads of unfenced read-only passes."""
+        reference = self.reference
+
+        def problems_of(fmap):
+            reference.fmap = fmap
+            return self.compare(seen)
+
+        return reference.resolve(seen, problems_of)
+
     def compare_bitmap(self, words, overflow_count, status, irq_status):
         """Bitmap words, BITMAP_OVF, STATUS.BITMAP_OVERFLOW and IRQ BITMAP_OVF."""
         fmap = self.reference.fmap
