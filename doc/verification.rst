@@ -129,11 +129,13 @@ At each BIST AR accept the model labels the read with the next read of that
 address in program order. The ordering rules of the specification (section
 10.1) keep the ops of one step in op order and fence every pass boundary at
 which either pass writes, so the reads of one address are issued in program
-order as long as no two read-only passes follow each other. Between
-back-to-back read-only passes (two read-only elements, or a loop whose body
-only reads) the rules allow the reads of one address in either order, and
-the AR stream then cannot tell which read is which. Every program in these
-tests has a write in at least one of any two consecutive passes.
+order as long as no two read-only passes follow each other. Within a run of
+read-only passes with no fenced boundary between them (two read-only
+elements, a loop whose body only reads, or a diagnostic loop of a read-only
+element) the rules allow the reads of one address in any order, so a return
+may be any read of its address that no other return has taken. After the run
+the model searches for an assignment that gives the design's log and
+counters, and a record must name one of its return's possible reads.
 
 At each BIST R the model regenerates the expected burst with its own
 implementation of the data generator (section 8.1), computes the DQ mask,
@@ -234,8 +236,7 @@ error_responses              Read SLVERR and DECERR and write DECERR by
 stray_response_fatal         A B with source 0 and an ID that is not
                              outstanding. STATE fatal, ERROR 7, STRAY_COUNT 1,
                              IRQ FATAL, then soft reset and a clean run
-random_programs              Six random programs (1 to 6 random ops an element
-                             with at least one write,
+random_programs              Six random programs (1 to 6 random ops an element,
                              every fast axis and direction, backgrounds 0 to 7
                              with 5 to 7 read as solid, loops), random ranges,
                              up to three random faults, read and write error
@@ -473,8 +474,6 @@ The following are not covered by these tests or are open.
   they are counted as misses.
 - The tests run on the team simulator and on Verilator. Line and branch
   coverage of every test list together is reported by ``make coverage``.
-- Reads in back-to-back read-only passes are not checked, for the reason
-  given in section 3.1. The random programs put a write in every element.
 - A STATUS read that follows a START write shows BUSY, but STATE can still
   show the previous state for two cycles, as the specification allows, so
   the tests wait for the interrupt status instead.
