@@ -30,7 +30,10 @@ PORT_SOURCE = {"tm_axi": SOURCE_TM, "cpu_axi": SOURCE_CPU}
 
 WAIT_BOUND = 12
 WRITE_ORDER_DEPTH = 16
+ID_OUTSTANDING_LIMIT = 63
 MODE_SETTLE = 2
+FRAGMENT_BEATS = 2
+REFUSED = "refused"
 
 ADDRESS_FIELDS = ("addr", "len", "size", "burst", "lock", "cache", "prot", "qos")
 
@@ -68,6 +71,30 @@ def beat_addresses(addr, length, size, burst):
     return [addr] + [aligned + k * nbytes for k in range(1, beats)]
 
 
+def fragment_layout(addr, length, size, burst, lock=0):
+    """(addr, len) of each controller fragment of a mission burst.
+
+    INCR bursts of more than two beats with lock clear are cut into two-beat
+    fragments, the last of one or two. Fragment k after the first starts at
+    the burst address aligned down to the beat size plus 2k beats.
+    """
+    beats = length + 1
+    if burst != INCR or lock or beats <= FRAGMENT_BEATS:
+        return [(addr, length)]
+    nbytes = 1 << size
+    aligned = addr & ~(nbytes - 1)
+    layout = []
+    for k in range((beats + FRAGMENT_BEATS - 1) // FRAGMENT_BEATS):
+        start = addr if k == 0 else aligned + FRAGMENT_BEATS * k * nbytes
+        layout.append((start, min(FRAGMENT_BEATS, beats - FRAGMENT_BEATS * k) - 1))
+    return layout
+
+
+def merged_bresp(codes):
+    """Highest code of a write's fragments: DECERR, SLVERR, EXOKAY, then OKAY."""
+    return max(codes)
+
+
 def beat_lanes(beat_addr, size):
     """Byte lanes of the data bus that a beat carries."""
     nbytes = 1 << size
@@ -100,9 +127,47 @@ class Request:
     resp: list = field(default_factory=list)
     done_cycle: int = -1
     forwarded: object = None
+    fragments: list = field(default_factory=list)
+    parts: list = field(default_factory=list)
+    fragment: int = 0
+    valid_cycle: int = -1
 
     def fields(self):
         return tuple(getattr(self, name) for name in ADDRESS_FIELDS)
+
+    def cut(self):
+        """Fill in the expected fragments of a mission burst."""
+        self.fragments = fragment_layout(self.addr, self.len, self.size, self.burst, self.lock)
+        self.parts = [None] * len(self.fragments)
+
+    def fragment_fields(self, index):
+        addr, length = self.fragments[index]
+        return (addr, length) + self.fields()[2:]
+
+    def first_beat(self, index):
+        return FRAGMENT_BEATS * index if len(self.fragments) > 1 else 0
+
+    def unresolved(self):
+        return next((index for index, part in enumerate(self.parts) if part is None), None)
+
+    def refused_parts(self):
+        return [index for index, part in enumerate(self.parts) if part is REFUSED]
+
+
+class Forwarded:
+    """Controller fragments of one mission burst that were forwarded."""
+
+    def __init__(self):
+        self.parts = []
+
+    @property
+    def cycle(self):
+        return self.parts[0].cycle
+
+    @property
+    def done_cycle(self):
+        cycles = [part.done_cycle for part in self.parts]
+        return -1 if min(cycles) < 0 else max(cycles)
 
 
 def read_request(port, bus, prefix, cycle):
@@ -344,13 +409,17 @@ class MissionPortChecker:
 # Forwarding between mission ports and the controller port
 # -----------------------------------------------------------------------------
 class ForwardChecker:
-    """Links each mission request to its controller request and compares them.
+    """Links each mission fragment to its controller request and compares them.
 
-    A mission request that never reaches the controller port must have been
-    answered locally, so its answer must be an error. A forwarded request
-    must come back with exactly the controller's data and responses. Attach
-    it after the mission port checkers, because answers are checked once the
-    controller port of the same cycle has been read.
+    Each mission burst is cut into the fragments that the controller must
+    see, and the fragments of one port and channel must reach the controller
+    in the order in which the port took their bursts. A fragment passed over
+    by a later one, or still open when its burst is answered, was refused and
+    must be answered locally with an error and zero read data. A forwarded
+    fragment must come back with exactly the controller's data and
+    responses, and the B of a write carries the highest code of its
+    fragments. Attach it after the mission port checkers, because answers
+    are checked once the controller port of the same cycle has been read.
     """
 
     def __init__(self, sampler, mission, ddr_prefix="ddr_axi"):
@@ -362,6 +431,7 @@ class ForwardChecker:
         self.downstream = {"ar": defaultdict(deque), "aw": defaultdict(deque)}
         self.ddr_w_owner = deque()
         self.ddr_early_w = deque()
+        self.valid_since = {"ar": None, "aw": None}
         self.bist_reads = 0
         self.bist_writes = 0
         self.bist_read_errors = 0
@@ -369,8 +439,12 @@ class ForwardChecker:
         self.last_bist_response = None
         self.mission_response_cycles = []
         self.forwarded = 0
+        self.fragments_forwarded = 0
+        self.fragments_refused = 0
         self.local_resp = {SLVERR, DECERR}
         self.stray_seen = []
+        self.listeners = []
+        self.outstanding = defaultdict(int)
         for checker in mission:
             checker.listeners.append(self._mission_event)
 
@@ -383,12 +457,27 @@ class ForwardChecker:
         self.downstream["aw"].clear()
         self.ddr_w_owner.clear()
         self.ddr_early_w.clear()
+        self.valid_since = {"ar": None, "aw": None}
+        self.outstanding.clear()
+
+    def _notify(self, event, *items):
+        for listener in self.listeners:
+            listener(event, *items)
 
     def _mission_event(self, event, request):
         if event == "request":
+            request.cut()
             self.pending[request.port][request.kind].append(request)
         elif event == "complete":
             self.answered.append(request)
+
+    def head(self, port, kind):
+        """Oldest fragment of a port and channel not yet seen on the controller port."""
+        for request in self.pending[port][kind]:
+            index = request.unresolved()
+            if index is not None:
+                return request, index
+        return None, None
 
     def on_cycle(self, sampler):
         if sampler.in_reset:
@@ -400,8 +489,12 @@ class ForwardChecker:
 
         # Requests
         for kind in ("ar", "aw"):
+            if ddr.valid[kind] == 1 and self.valid_since[kind] is None:
+                self.valid_since[kind] = cycle
             if ddr.fire[kind]:
                 request = read_request("ddr_axi", bus, kind, cycle)
+                request.valid_cycle = self.valid_since[kind]
+                self.valid_since[kind] = None
                 source, local = split_downstream_id(request.id)
                 if source == SOURCE_BIST:
                     if kind == "ar":
@@ -410,6 +503,7 @@ class ForwardChecker:
                         self.bist_writes += 1
                     if self.first_bist_cycle is None:
                         self.first_bist_cycle = cycle
+                    self._notify("bist", kind, request)
                 else:
                     self._match(kind, source, local, request)
                 self.downstream[kind][request.id].append(request)
@@ -441,6 +535,7 @@ class ForwardChecker:
                 request.done_cycle = cycle
                 if split_downstream_id(bid)[0] != SOURCE_BIST:
                     self.mission_response_cycles.append(cycle)
+                    self._retire(request)
                 if request in self.ddr_w_owner:
                     self.ddr_w_owner.remove(request)
         if ddr.fire["r"]:
@@ -457,6 +552,7 @@ class ForwardChecker:
                     request.done_cycle = cycle
                     if split_downstream_id(rid)[0] != SOURCE_BIST:
                         self.mission_response_cycles.append(cycle)
+                        self._retire(request)
                     else:
                         self.last_bist_response = cycle
                         if request.resp[-1] != OKAY:
@@ -470,6 +566,16 @@ class ForwardChecker:
     def last_mission_response_before(self, cycle):
         return max((c for c in self.mission_response_cycles if c <= cycle), default=0)
 
+    def _retire(self, request):
+        mission = request.forwarded
+        if mission is not None:
+            self.outstanding[(mission.port, mission.kind, mission.id)] -= 1
+
+    def _refuse(self, mission, index):
+        mission.parts[index] = REFUSED
+        self.fragments_refused += 1
+        self._notify("refused", mission, index)
+
     def _match(self, kind, source, local, request):
         name = next((n for n in self.mission if PORT_SOURCE[n] == source), None)
         if name is None:
@@ -479,20 +585,47 @@ class ForwardChecker:
             self.sampler.error(f"ddr_axi: {kind} local ID 0x{local:x} has upper bits set")
         if request.user != 0:
             self.sampler.error(f"ddr_axi: mission {kind} with raw flag set")
+
+        # The next fragment in port order, passing over refused ones
         pending = self.pending[name][kind]
-        same_id = [r for r in pending if r.id == (local & 0xF)]
-        index = next((i for i, r in enumerate(same_id) if r.fields() == request.fields()), None)
-        if index is None:
+        passed = []
+        found = None
+        for mission in pending:
+            for index, part in enumerate(mission.parts):
+                if part is not None:
+                    continue
+                if mission.id == (local & 0xF) and mission.fragment_fields(index) == request.fields():
+                    found = (mission, index)
+                    break
+                passed.append((mission, index))
+            if found:
+                break
+        if found is None:
+            head = passed[0] if passed else None
+            expected = "none waiting"
+            if head is not None:
+                expected = (f"next is ID {head[0].id} fragment {head[1]} with (addr, len, size, burst, lock, cache, "
+                            f"prot, qos) {tuple(hex(v) for v in head[0].fragment_fields(head[1]))}")
             self.sampler.error(
-                f"ddr_axi: {kind} ID 0x{request.id:x} addr 0x{request.addr:x} len {request.len} matches no "
-                f"waiting {name} request"
+                f"ddr_axi: {kind} ID 0x{request.id:x} with (addr, len, size, burst, lock, cache, prot, qos) "
+                f"{tuple(hex(v) for v in request.fields())} matches no waiting {name} fragment, {expected}"
             )
             return
-        mission = same_id[index]
-        pending.remove(mission)
-        mission.forwarded = request
+        for mission, index in passed:
+            self._refuse(mission, index)
+        mission, index = found
+        mission.parts[index] = request
+        if mission.forwarded is None:
+            mission.forwarded = Forwarded()
+            self.forwarded += 1
+        mission.forwarded.parts.append(request)
         request.forwarded = mission
-        self.forwarded += 1
+        request.fragment = index
+        self.fragments_forwarded += 1
+        self.outstanding[(name, kind, mission.id)] += 1
+        while pending and pending[0].unresolved() is None:
+            pending.pop(0)
+        self._notify("forwarded", mission, index, request)
 
     def _compare_w(self, request):
         beat_index = len(request.wdata) - 1
@@ -505,45 +638,73 @@ class ForwardChecker:
         mission = request.forwarded
         if mission is None:
             return
-        if beat_index >= len(mission.wdata):
-            self.sampler.error(f"ddr_axi: W beat {beat_index} of {mission.port} ID {mission.id} sent before the port took it")
+        port_index = mission.first_beat(request.fragment) + beat_index
+        if port_index >= len(mission.wdata):
+            self.sampler.error(f"ddr_axi: W beat {port_index} of {mission.port} ID {mission.id} sent before the port "
+                               f"took it")
             return
-        port_data, port_strb, port_last = mission.wdata[beat_index]
-        if (data, strb, last) != (port_data, port_strb, port_last):
+        port_data, port_strb, _ = mission.wdata[port_index]
+        last_expected = int(beat_index == request.len)
+        if (data, strb, last) != (port_data, port_strb, last_expected):
             self.sampler.error(
-                f"ddr_axi: W beat {beat_index} of {mission.port} ID {mission.id} addr 0x{mission.addr:x} changed "
-                f"(strb 0x{strb:x} vs 0x{port_strb:x}, last {last} vs {port_last}, data equal {data == port_data})"
+                f"ddr_axi: W beat {beat_index} of fragment {request.fragment} of {mission.port} ID {mission.id} "
+                f"addr 0x{mission.addr:x} changed (strb 0x{strb:x} vs 0x{port_strb:x}, wlast {last} expected "
+                f"{last_expected}, data equal {data == port_data})"
             )
 
     def _check_answer(self, mission):
         expected_beats = 1 if mission.kind == "aw" else mission.len + 1
         if len(mission.resp) != expected_beats:
             self.sampler.error(f"{mission.port}: {mission.kind} ID {mission.id} got {len(mission.resp)} responses")
-        downstream = mission.forwarded
-        if downstream is None:
-            pending = self.pending[mission.port][mission.kind]
-            if mission in pending:
-                pending.remove(mission)
-            if any(resp not in self.local_resp for resp in mission.resp):
-                self.sampler.error(
-                    f"{mission.port}: {mission.kind} ID {mission.id} addr 0x{mission.addr:x} answered with "
-                    f"{mission.resp} but never reached the controller"
-                )
+        pending = self.pending[mission.port][mission.kind]
+        for index, part in enumerate(mission.parts):
+            if part is None:
+                self._refuse(mission, index)
+        if mission in pending:
+            pending.remove(mission)
+        self._notify("answered", mission)
+
+        forwarded = [part for part in mission.parts if part is not REFUSED]
+        refused = mission.refused_parts()
+        for part in forwarded:
+            if part.done_cycle < 0:
+                self.sampler.error(f"{mission.port}: {mission.kind} ID {mission.id} fragment {part.fragment} "
+                                   f"answered before the controller answered")
+                return
+        where = f"{mission.port}: {mission.kind} ID {mission.id} addr 0x{mission.addr:x}"
+
+        # Write: one B with the highest code of the fragments
+        if mission.kind == "aw":
+            codes = [part.resp[0] for part in forwarded]
+            if refused:
+                allowed = {merged_bresp(codes + [local]) for local in self.local_resp}
+            else:
+                allowed = {merged_bresp(codes)}
+            if mission.resp and mission.resp[0] not in allowed:
+                self.sampler.error(f"{where} B {mission.resp[0]}, expected one of {sorted(allowed)} from fragments "
+                                   f"{codes} and {len(refused)} refused")
             return
-        if downstream.done_cycle < 0:
-            self.sampler.error(f"{mission.port}: {mission.kind} ID {mission.id} answered before the controller answered")
-            return
-        if mission.resp != downstream.resp:
-            self.sampler.error(
-                f"{mission.port}: {mission.kind} ID {mission.id} addr 0x{mission.addr:x} responses {mission.resp} "
-                f"differ from the controller's {downstream.resp}"
-            )
-        if mission.kind == "ar" and mission.rdata != downstream.rdata:
-            first = next((i for i, (a, b) in enumerate(zip(mission.rdata, downstream.rdata)) if a != b), 0)
-            self.sampler.error(
-                f"{mission.port}: read ID {mission.id} addr 0x{mission.addr:x} data differs from the controller's "
-                f"from beat {first}"
-            )
+
+        # Read: controller beats for forwarded fragments, local error beats for refused ones
+        for index, (_, length) in enumerate(mission.fragments):
+            first = mission.first_beat(index)
+            resp = mission.resp[first:first + length + 1]
+            data = mission.rdata[first:first + length + 1]
+            part = mission.parts[index]
+            if part is REFUSED:
+                if any(code not in self.local_resp for code in resp) or any(data):
+                    self.sampler.error(f"{where} fragment {index} was not forwarded but answered {resp} "
+                                       f"with {'nonzero' if any(data) else 'zero'} data")
+                    return
+                continue
+            if resp != part.resp:
+                self.sampler.error(f"{where} fragment {index} responses {resp} differ from the controller's "
+                                   f"{part.resp}")
+                return
+            if data != part.rdata:
+                beat = next((i for i, (a, b) in enumerate(zip(data, part.rdata)) if a != b), 0)
+                self.sampler.error(f"{where} fragment {index} data differs from the controller's from beat {beat}")
+                return
 
     def check_idle(self):
         ok = True
@@ -559,16 +720,26 @@ class ForwardChecker:
 # Wait bound
 # -----------------------------------------------------------------------------
 class WaitMonitor:
-    """Longest wait of a mission request for a grant, measured two ways.
+    """Longest wait of a mission fragment for a grant, measured two ways.
 
     The port wait counts cycles in which a request is valid and not ready at
-    its port. The head wait counts cycles from the point where a request is
-    the oldest one taken by its port until it appears on the controller port.
+    its port. Behind an earlier burst that still has several fragments to
+    send, each of which may take the bound at the port's head, the bound grows
+    by one bound per such fragment beyond the first, and only waits with no
+    such fragment ahead enter the longest port wait. The head wait
+    counts cycles from the point where a fragment is the oldest one of its
+    port and channel not yet on the controller port until it appears there.
     Either counts a cycle only while the controller's ready on that channel
-    is high and, for AW, a W beat of the burst is at the port and fewer than
-    16 granted mission bursts still owe W beats to the controller. The last
-    term is an outside estimate of the write-order queue. Attach it before
-    the mission port checkers, so it sees the W beats taken before this cycle.
+    is high and, for AW, a W beat of the fragment has been taken by the port
+    and fewer than 16 granted mission fragments still owe W beats to the
+    controller. The last term is an outside estimate of the write-order
+    queue, which is filled from the grant while the estimate is filled from
+    the controller's AW handshake, so the estimate never exceeds the queue
+    and a cycle the queue leaves out may still be counted. The head wait
+    also leaves out cycles in which 63 fragments of the head's ID and
+    channel have reached the controller without their answer, a count that
+    never exceeds the port's own. Attach it before the mission port
+    checkers, so it sees the W beats taken before this cycle.
     """
 
     def __init__(self, sampler, port_checkers, forward=None, ddr_prefix="ddr_axi", bound=WAIT_BOUND):
@@ -583,11 +754,13 @@ class WaitMonitor:
         self.head = dict.fromkeys(keys)
         self.head_count = dict.fromkeys(keys, 0)
         self.head_longest = dict.fromkeys(keys, 0)
+        self.ahead = dict.fromkeys(keys)
         self.aw_sources = deque()
 
     def reset(self):
         for key in self.count:
             self.count[key] = 0
+            self.ahead[key] = None
             self.head[key] = None
             self.head_count[key] = 0
         self.aw_sources.clear()
@@ -607,17 +780,27 @@ class WaitMonitor:
             port = checker.port
             for kind in ("ar", "aw"):
                 key = (checker.name, kind)
+                if port.valid[kind] == 1 and self.ahead[key] is None:
+                    self.ahead[key] = self._fragments_ahead(checker.name, kind)
                 counts = ddr.ready[kind] == 1
                 if kind == "aw":
                     counts = counts and self._first_w_at_port(checker) and owing < WRITE_ORDER_DEPTH
+                if self.ahead[key]:
+                    # Behind other fragments, a cycle counts only when it counts for the fragment at the head
+                    counts = counts and self._head_counts(checker.name, kind, owing)
                 if port.valid[kind] == 1 and port.ready[kind] != 1 and counts:
                     self.count[key] += 1
                 if port.fire[kind] or port.valid[kind] != 1:
                     value = self.count[key]
-                    self.longest[key] = max(self.longest[key], value)
-                    if value > self.bound:
-                        sampler.error(f"{checker.name} {kind} waited {value} counted cycles, bound {self.bound}")
+                    ahead = self.ahead[key] or 0
+                    allowance = self.bound * (1 + ahead)
+                    if not ahead:
+                        self.longest[key] = max(self.longest[key], value)
+                    if value > allowance:
+                        sampler.error(f"{checker.name} {kind} waited {value} counted cycles behind {ahead} fragments "
+                                      f"of earlier bursts, bound {allowance}")
                     self.count[key] = 0
+                    self.ahead[key] = None
 
         if self.forward is not None:
             self._head_wait(sampler, owing)
@@ -628,31 +811,51 @@ class WaitMonitor:
         if ddr.fire["w"] and sample(ddr.bus["wlast"]) == 1 and self.aw_sources:
             self.aw_sources.popleft()
 
+    def _fragments_ahead(self, port, kind):
+        """Fragments that earlier bursts of several fragments still have to send, less one."""
+        if self.forward is None:
+            return 0
+        ahead = sum(sum(1 for part in request.parts if part is None)
+                    for request in self.forward.pending[port][kind] if len(request.fragments) > 1)
+        return max(ahead - 1, 0)
+
     def _head_wait(self, sampler, owing):
-        """Oldest request taken by a port and not yet on the controller port."""
+        """Oldest fragment of a port and channel not yet on the controller port."""
         ddr = self.ddr
         for checker in self.checkers:
             for kind in ("ar", "aw"):
                 key = (checker.name, kind)
-                pending = self.forward.pending[checker.name][kind]
-                head = pending[0] if pending else None
-                if head is not self.head[key]:
-                    # A local answer takes the request at an unseen cycle, so only forwarded heads are judged
-                    old = self.head[key]
-                    value = self.head_count[key] if old is not None and old.forwarded is not None else 0
+                request, index = self.forward.head(checker.name, kind)
+                head = None if request is None else (request, index)
+                old = self.head[key]
+                if head is None or old is None or head[0] is not old[0] or head[1] != old[1]:
+                    # A local answer takes the fragment at an unseen cycle, so only forwarded heads are judged
+                    value = 0
+                    if old is not None and old[0].parts[old[1]] not in (None, REFUSED):
+                        value = self.head_count[key]
                     self.head_longest[key] = max(self.head_longest[key], value)
                     if value > self.bound:
-                        sampler.error(f"{checker.name} {kind} head waited {value} counted cycles for its grant, "
-                                      f"bound {self.bound}")
+                        sampler.error(f"{checker.name} {kind} fragment {old[1]} of ID {old[0].id} waited {value} "
+                                      f"counted cycles at the head for its grant, bound {self.bound}")
                     self.head[key] = head
                     self.head_count[key] = 0
-                if head is None or head.cycle >= sampler.cycle:
+                if head is None or request.cycle >= sampler.cycle:
                     continue
-                counts = ddr.ready[kind] == 1
-                if kind == "aw":
-                    counts = counts and owing < WRITE_ORDER_DEPTH and len(head.wdata) > 0
-                if counts:
+                if self._head_counts(checker.name, kind, owing):
                     self.head_count[key] += 1
+
+    def _head_counts(self, port, kind, owing):
+        """The cycle counts toward the wait of the oldest fragment not yet on the controller port."""
+        request, index = self.forward.head(port, kind)
+        if request is None:
+            return True
+        if self.ddr.ready[kind] != 1:
+            return False
+        if self.forward.outstanding[(port, kind, request.id)] >= ID_OUTSTANDING_LIMIT:
+            return False
+        if kind == "aw":
+            return owing < WRITE_ORDER_DEPTH and len(request.wdata) > request.first_beat(index)
+        return True
 
     @staticmethod
     def _first_w_at_port(checker):
@@ -666,6 +869,10 @@ class WaitMonitor:
         head = {f"{name}.{kind}": value for (name, kind), value in self.head_longest.items()}
         return {"port": port, "head": head}
 
+    def worst(self):
+        """Longest port wait and longest head wait over both ports and channels."""
+        return max(self.longest.values()), max(self.head_longest.values())
+
 
 # -----------------------------------------------------------------------------
 # Reference memory for mission data
@@ -676,17 +883,21 @@ class MissionMemory:
     def __init__(self):
         self.bytes = {}
 
-    def apply_write(self, request):
+    def apply_write(self, request, beats=None):
         for beat, address in enumerate(beat_addresses(request.addr, request.len, request.size, request.burst)):
+            if beats is not None and beat not in beats:
+                continue
             data, strb, _ = request.wdata[beat]
             for lane in beat_lanes(address, request.size):
                 if (strb >> lane) & 1:
                     self.bytes[(address - address % DATA_BYTES) + lane] = (data >> (8 * lane)) & 0xFF
 
-    def check_read(self, request, error):
+    def check_read(self, request, error, beats=None):
         for beat, address in enumerate(beat_addresses(request.addr, request.len, request.size, request.burst)):
             if beat >= len(request.rdata):
                 return
+            if beats is not None and beat not in beats:
+                continue
             data = request.rdata[beat]
             for lane in beat_lanes(address, request.size):
                 byte_addr = (address - address % DATA_BYTES) + lane
@@ -839,12 +1050,28 @@ class MissionBench:
     def _complete(self, event, request):
         if event != "complete" or request.forwarded is None:
             return
-        if any(resp != OKAY for resp in request.resp):
+        if all(resp == OKAY for resp in request.resp):
+            if request.kind == "aw":
+                self.memory.apply_write(request)
+            else:
+                self.memory.check_read(request, self.sampler.error)
             return
+
+        # A burst cut by a refusal or a controller error: only fragments that the controller took
+        beats = set()
+        for index, part in enumerate(request.parts):
+            if part is None or part is REFUSED:
+                continue
+            first = request.first_beat(index)
+            for beat in range(first, first + request.fragments[index][1] + 1):
+                if request.kind == "aw" and part.resp == [OKAY]:
+                    beats.add(beat)
+                elif request.kind == "ar" and beat < len(request.resp) and request.resp[beat] == OKAY:
+                    beats.add(beat)
         if request.kind == "aw":
-            self.memory.apply_write(request)
+            self.memory.apply_write(request, beats)
         else:
-            self.memory.check_read(request, self.sampler.error)
+            self.memory.check_read(request, self.sampler.error, beats)
 
     # Random bursts
     def random_burst(self, page_base, kinds=(FIXED, INCR, WRAP)):
@@ -1038,3 +1265,162 @@ async def offline_run(env, program):
     await env.write(0x008, MODE_OFFLINE)
     await _range_zero(env)
     await env.load_program(program)
+
+
+# -----------------------------------------------------------------------------
+# APB accesses and the window firewall
+# -----------------------------------------------------------------------------
+class ApbMonitor:
+    """Completed APB accesses, passed to listeners as (cycle, write, offset, data, error)."""
+
+    def __init__(self, sampler, dut, prefix="apb"):
+        self.signals = {name: getattr(dut, f"{prefix}_{name}") for name in
+                        ("psel", "penable", "pready", "pwrite", "paddr", "pwdata", "prdata", "pslverr")}
+        self.listeners = []
+        sampler.attach(self)
+
+    def on_cycle(self, sampler):
+        if sampler.in_reset:
+            return
+        signals = self.signals
+        if sample(signals["psel"]) != 1 or sample(signals["penable"]) != 1 or sample(signals["pready"]) != 1:
+            return
+        write = sample(signals["pwrite"]) == 1
+        offset = sample(signals["paddr"])
+        data = sample(signals["pwdata"] if write else signals["prdata"])
+        error = sample(signals["pslverr"]) == 1
+        for listener in self.listeners:
+            listener(sampler.cycle, write, offset, data, error)
+
+
+class FirewallMonitor:
+    """Feeds the firewall scoreboard from the APB port and the forwarding checker."""
+
+    def __init__(self, bench, scoreboard):
+        self.scoreboard = scoreboard
+        self.apb = ApbMonitor(bench.sampler, bench.dut)
+        self.apb.listeners.append(self._apb)
+        bench.forward.listeners.append(self._forward)
+        self.refused_fragments = []
+
+    def _apb(self, cycle, write, offset, data, error):
+        if data is None or offset is None:
+            return
+        if write:
+            self.scoreboard.apb_write(cycle, offset, data, error)
+        else:
+            self.scoreboard.apb_read(cycle, offset, data)
+
+    def _forward(self, event, *items):
+        if event == "forwarded":
+            mission, index, request = items
+            self.scoreboard.mission_forwarded(mission.kind, request.addr, mission.cycle, request.valid_cycle, request)
+        elif event == "bist":
+            kind, request = items
+            self.scoreboard.bist_request(kind, request.addr, request.valid_cycle, request.cycle, request)
+        elif event == "answered":
+            mission = items[0]
+            for index in mission.refused_parts():
+                addr = mission.fragments[index][0]
+                if mission.kind == "aw":
+                    responses = mission.resp[:1]
+                else:
+                    first = mission.first_beat(index)
+                    responses = mission.resp[first:first + mission.fragments[index][1] + 1]
+                self.scoreboard.mission_refused(mission.kind, addr, mission.cycle, mission.done_cycle, responses)
+                self.refused_fragments.append((mission, index))
+
+
+# -----------------------------------------------------------------------------
+# BIST share of the data beats
+# -----------------------------------------------------------------------------
+class ShareMonitor:
+    """BIST and total data beats on the controller port, cycle by cycle.
+
+    A data beat is a W beat accepted by the controller or an R beat returned
+    by it. W beats are given to the source of their AW in AW order, and a W
+    beat that leads its AW is counted in its own cycle once the AW is seen.
+    """
+
+    def __init__(self, sampler, ddr_prefix="ddr_axi"):
+        self.ddr = sampler.port(ddr_prefix)
+        self.start = None
+        self.bist = []
+        self.total = []
+        self.aw_owner = deque()
+        self.w_early = deque()
+        sampler.attach(self)
+
+    def begin(self, cycle):
+        self.start = cycle
+        self.bist = []
+        self.total = []
+
+    def on_cycle(self, sampler):
+        if sampler.in_reset or self.start is None:
+            return
+        ddr = self.ddr
+        bus = ddr.bus
+        index = len(self.total)
+        self.bist.append(0)
+        self.total.append(0)
+        if ddr.fire["r"]:
+            self.total[index] += 1
+            if split_downstream_id(sample(bus["rid"]))[0] == SOURCE_BIST:
+                self.bist[index] += 1
+        if ddr.fire["aw"]:
+            self.aw_owner.append([split_downstream_id(sample(bus["awid"]))[0], sample(bus["awlen"]) + 1])
+        if ddr.fire["w"]:
+            self.w_early.append(index)
+        while self.aw_owner and self.w_early:
+            beat = self.w_early.popleft()
+            owner = self.aw_owner[0]
+            self.total[beat] += 1
+            if owner[0] == SOURCE_BIST:
+                self.bist[beat] += 1
+            owner[1] -= 1
+            if owner[1] == 0:
+                self.aw_owner.popleft()
+
+    def windows(self, first, last, span=4096):
+        """Lowest and highest BIST fraction over every window of span cycles in [first, last)."""
+        first -= self.start
+        last = min(last - self.start, len(self.total))
+        if last - first < span:
+            raise ValueError(f"only {last - first} cycles measured, a window needs {span}")
+        bist = [0]
+        total = [0]
+        for index in range(len(self.total)):
+            bist.append(bist[-1] + self.bist[index])
+            total.append(total[-1] + self.total[index])
+        lowest = (2.0, None)
+        highest = (-1.0, None)
+        for begin in range(first, last - span + 1):
+            beats = total[begin + span] - total[begin]
+            share = (bist[begin + span] - bist[begin]) / beats if beats else 0.0
+            if share < lowest[0]:
+                lowest = (share, begin + self.start)
+            if share > highest[0]:
+                highest = (share, begin + self.start)
+        beats = total[last] - total[first]
+        return {"lowest": lowest, "highest": highest, "beats": beats,
+                "bist": bist[last] - bist[first], "cycles": last - first}
+
+
+def requests_touching(bench, byte_addr):
+    """Completed mission bursts of every port whose beats cover a byte, for failure reports."""
+    lines = []
+    for checker in bench.ports.values():
+        for request in checker.completed:
+            addresses = beat_addresses(request.addr, request.len, request.size, request.burst)
+            beats = [index for index, address in enumerate(addresses)
+                     if (address - address % DATA_BYTES) + min(beat_lanes(address, request.size)) <= byte_addr
+                     < (address - address % DATA_BYTES) + max(beat_lanes(address, request.size)) + 1]
+            if not beats:
+                continue
+            states = ["refused" if part is REFUSED else "none" if part is None else f"fwd@{part.cycle}"
+                      for part in request.parts]
+            lines.append(f"{request.port} {request.kind} ID {request.id} addr 0x{request.addr:x} len {request.len} "
+                         f"size {request.size} burst {request.burst} taken {request.cycle} done {request.done_cycle} "
+                         f"beats {beats} resp {sorted(set(request.resp))} fragments {states}")
+    return lines

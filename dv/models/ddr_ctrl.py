@@ -188,6 +188,8 @@ class DdrController:
         interleave    = False              mix R beats of different IDs
         read_sample   = "random"           read data taken at "accept", "return" or either
         write_commit  = "random"           write lands at "complete", "bresp" or either
+        read_queue_limit   = None          AR ready low while this many reads are open
+        write_queue_limit  = None          AW ready low while this many writes are open
         hold(channel, cycles)              ready (aw, w, ar) or valid (r, b) low for a time
         hold_on[channel] = True            ready or valid low until cleared
         streaming(on=True)                 every ready high, R after exactly 80
@@ -246,6 +248,8 @@ class DdrController:
         self.hold_on = {name: False for name in self.CHANNELS}
         self.fixed_read = None
         self.fixed_write = None
+        self.read_queue_limit = None
+        self.write_queue_limit = None
 
         # errors
         self.error_addr = {}
@@ -348,6 +352,14 @@ class DdrController:
 
     def _ready_now(self, channel):
         if self.hold_on[channel] or self.cycle < self.hold_until[channel]:
+            return 0
+
+        # A bounded command queue, as a real controller has
+        if channel == "ar" and self.read_queue_limit is not None \
+                and self.outstanding_reads() >= self.read_queue_limit:
+            return 0
+        if channel == "aw" and self.write_queue_limit is not None \
+                and self.outstanding_writes() >= self.write_queue_limit:
             return 0
         prob = self.ready_prob[channel]
         return 1 if prob >= 1.0 or self.rng.random() < prob else 0

@@ -440,7 +440,6 @@ async def window_refusals_same_id(dut):
 
     # Every third burst of each port falls in window 0, all on ID 5
     events = []
-    refused_first = None
     for number in range(24):
         for prefix, master in bench.masters.items():
             inside = number % 3 == 1
@@ -448,8 +447,6 @@ async def window_refusals_same_id(dut):
                 addr = (number << 12) + (0x40 if prefix == "tm_axi" else 0x80)
             else:
                 addr = bench.PORT_BASE[prefix] + (0x50 << 24) + (number << 12)
-            if inside and refused_first is None:
-                refused_first = addr
             length = number % 4
             if number % 2:
                 data = bytes((number + k) & 0xFF for k in range(64 * (length + 1)))
@@ -459,10 +456,13 @@ async def window_refusals_same_id(dut):
     await bench.wait_events(events)
 
     refused = 0
+    inside_requests = []
     for checker in bench.ports.values():
         for request in checker.completed:
             inside = request.addr < WINDOW_END
-            refused += inside
+            refused += len(request.fragments) if inside else 0
+            if inside:
+                inside_requests.append(request)
             if inside and (request.forwarded is not None or set(request.resp) != {DECERR}):
                 bench.sampler.error(f"{request.port} {request.kind} addr 0x{request.addr:x} in the window: "
                                     f"responses {request.resp}, forwarded {request.forwarded is not None}")
@@ -474,6 +474,11 @@ async def window_refusals_same_id(dut):
     log.info(f"window refusals: {refused} refused, VIOL_COUNT {count}, VIOL_ADDR 0x{first:x}, "
                      f"IRQ_STATUS 0x{irq_status:02x}, longest waits {bench.wait.report()}")
     assert count == refused, f"VIOL_COUNT {count}, expected {refused}"
-    assert first == refused_first & ~0x3F, f"VIOL_ADDR 0x{first:x}, expected 0x{refused_first & ~0x3F:x}"
+
+    # The order of refusals across ports and channels is free, so the first refusal is any
+    # request taken before the first refused request was answered
+    first_answer = min(request.done_cycle for request in inside_requests)
+    candidates = {request.addr for request in inside_requests if request.cycle <= first_answer}
+    assert first in candidates, f"VIOL_ADDR 0x{first:x}, expected one of {sorted(hex(a) for a in candidates)}"
     assert irq_status & IRQ_VIOLATION and sample(dut.irq) == 1, f"IRQ VIOLATION not raised: 0x{irq_status:02x}"
     await finish(env, bench, "window refusals")
