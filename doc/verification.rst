@@ -75,6 +75,10 @@ Knob                    Effect
 ``error_addr``          SLVERR or DECERR for one beat address, read or write
 ``*_error_prob``        Chance of SLVERR on any read or write burst
 ``inject_stray``        One extra R or B with any source and ID
+``read_queue_limit``    ARREADY low while this many reads are open, as a
+                        controller with a bounded command queue does. None
+                        leaves the queue unbounded
+``write_queue_limit``   AWREADY low while this many writes are open
 ======================  =========================================================
 
 Every handshake is reported to observer lists (``on_aw``, ``on_w``, ``on_ar``,

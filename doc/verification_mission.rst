@@ -28,13 +28,34 @@ Checker                  Checks
                          answer (one B, or ``len``\ +1 R beats with ``rlast``
                          on the last), no answer arrives with nothing
                          outstanding, and B never precedes the last W beat
-``ForwardChecker``       Each controller request of source 1 or 2 matches the
-                         oldest waiting port request of its ID with every field
-                         equal, the upper local ID bits and the raw flag are
-                         zero, W beats pass unchanged with ``wuser`` zero, and a
-                         forwarded request returns exactly the controller's
-                         data and responses. A request that never reaches the
-                         controller must be answered with SLVERR or DECERR
+``ForwardChecker``       Each mission burst is cut into the fragments of the
+                         interface specification (section 10.5). Every
+                         controller request of source 1 or 2 must be the next
+                         open fragment of its port and channel in burst order,
+                         with every field equal and the upper local ID bits and
+                         the raw flag zero. A fragment passed over by a later
+                         one, or still open when its burst is answered, was
+                         refused and must be answered with SLVERR or DECERR
+                         and zero read data. A forwarded fragment returns
+                         exactly the controller's data and responses, W beats
+                         pass unchanged with ``wuser`` zero and ``wlast`` on the
+                         fragment's last beat, and the B of a write carries the
+                         highest code of its fragments
+``FirewallScoreboard``   Closed windows rebuilt from the APB writes and the
+                         WINDOW_STATUS reads on the APB pins. Errors are a
+                         forwarded mission fragment taken after its window was
+                         surely active and before its old version could be
+                         released, a refused fragment that no window could
+                         hold, a refusal in online or diagnostic mode other
+                         than DECERR, a BIST request that no window of the
+                         BIST set could admit, a BIST request into a new
+                         window before the last answer of the fragments surely
+                         in its drain, and a WINDOW_STATUS read with no pending
+                         set whose active bits differ from the last commit
+``ShareMonitor``         BIST and total data beats (W accepted, R returned) on
+                         the controller port, each W beat given to the source
+                         of its AW, and the lowest and highest BIST fraction
+                         over every 4,096-cycle window of a span
 ``WaitMonitor``          Longest counted wait of a mission request, two ways
                          (section 2.2), with the bound of 12 cycles
 ``MissionMemory``        Reference bytes from completed mission writes, compared
@@ -46,6 +67,8 @@ Checker                  Checks
 =======================  =======================================================
 
 ``ApbWatch`` is in ``dv/tests/test_top_regs.py`` with the register tests,
+the firewall scoreboard and its APB monitor are in ``dv/models/scoreboards.py``
+with a self-check of nine worked cases (``python3 dv/models/scoreboards.py``),
 and the other checkers are in ``dv/models/axi_checkers.py``. The mission
 tests are in ``dv/tests/test_top_mission.py`` and the reset tests in
 ``dv/tests/test_top_reset.py``.
@@ -82,12 +105,18 @@ held to 12 cycles.
 - The port wait counts cycles in which the request is valid and not ready at
   the mission port. For AW a cycle counts only when every earlier burst of
   the port has all its W beats and a W beat of this burst is valid at the port
-  or has been taken.
-- The head wait counts, for the oldest request a port has taken that has not
-  yet appeared on ``ddr_axi``, the cycles until it appears there. For AW a
-  cycle counts only after the port has taken a W beat of the burst. A request
-  answered locally is taken by the responder at a cycle that cannot be seen,
-  so its head wait is not judged.
+  or has been taken. Behind earlier bursts that still have fragments to send,
+  a cycle counts only when it counts for the fragment at the head, the bound
+  is 12 cycles for each such fragment, and the wait does not enter the
+  longest port wait.
+- The head wait counts, for the oldest fragment of a port and channel that
+  has not yet appeared on ``ddr_axi``, the cycles until it appears there. For
+  AW a cycle counts only after the port has taken a W beat of the fragment. A
+  cycle in which 63 fragments of the fragment's ID and channel have reached
+  the controller without their answer is not counted. That count never
+  exceeds the port's own, so the measured wait is never shorter than the
+  specified one. A fragment answered locally is taken by the responder at a
+  cycle that cannot be seen, so its head wait is not judged.
 
 2.3 Resets
 ----------
@@ -274,28 +303,62 @@ offline run, weights (4,4)     9          not judged
 offline run, weights (4,1)     9          not judged
 =============================  =========  ===========
 
-5 Known issues
-==============
+5 Online and diagnostic tests
+=============================
 
-The test in the table below fails at present. It stays in the list.
+The tests of ``dv/lists/top-online.tests`` (module ``test_top_online``) are
+listed in the table below. Every share case caps the controller at 32 open
+reads and 32 open writes, as a controller's command queue does, because an
+unbounded queue lets every ID reach its outstanding limit, and a head held
+there does not wait for the bucket.
 
-============================  ==================================================
-Test                          Failure
-============================  ==================================================
-top_mission_window_refusals   A mission read inside an active window is
-                              forwarded with OKAY, and VIOL_COUNT stays 0,
-                              because the window firewall is not built
-============================  ==================================================
+==============================  ==================================================
+Test                            Stimulus and checks
+==============================  ==================================================
+top_online_share_*              MODE online, window 0 over rows 0 to 255 of rank
+                                0, March C- looping over 16 rows of every bank
+                                walked bank group fastest, SHARE 32, both ports
+                                saturated outside the window by INCR bursts of 1,
+                                4, 16 or 256 beats (reads, writes, or both). After
+                                a settling window of 4,096 cycles, the BIST share
+                                of every 4,096-cycle window over three windows lies
+                                from 11.5% to 13.5%. ``_stalls`` stalls AR, AW, W,
+                                R and B 20% each, ``_ar_r_stalls`` AR and R
+top_online_share_column_walk    As above with March C- walked column fastest. The
+                                figure is printed and not judged
+top_online_wait_online          Both ports flooded at weights (1,1), (4,4), (1,4)
+                                and (4,1), bursts of up to 64 beats, AR and AW
+                                stalled 40%, beside an online March C- run
+top_online_wait_diagnostic      The same beside a diagnostic run of one element
+top_online_wait_share_top       The online case at SHARE 255
+top_online_firewall_random      Random windows in ranks 0 and 1, 14 commits, some
+                                while a set drains or is pending, some changing
+                                the BIST window, random INCR, FIXED and WRAP
+                                traffic from six workers, a March C- run in window
+                                0 restarted after a window change or an ABORT. The
+                                firewall scoreboard, VIOL_COUNT equal to the
+                                refused fragments, VIOL_ADDR one that can have
+                                been refused first, IRQ VIOLATION
+top_online_commit_map_check     A row select at AXI bit 11 written with no window
+                                active, then a commit of a valid window: PSLVERR,
+                                IRQ MAP_ERROR, no window active or pending, a
+                                burst from row 100 into row 101 forwarded
+top_online_commit_mid_burst     A commit over the rows of a 16-beat and a 256-beat
+                                write and read with the first fragments granted:
+                                those are forwarded and the rest refused, one B
+                                with DECERR, OKAY then DECERR R beats with
+                                ``rlast`` on the last only
+==============================  ==================================================
 
 6 Not covered
 =============
 
 The following are not checked by these tests.
 
-- The wait bound with BIST requests competing with mission requests for the
-  AR and AW grants. It needs an online run, and START is refused in online
-  mode in this build.
-- Online and diagnostic BIST runs beside mission traffic, for the same reason.
-- The write-order queue fill, which is estimated from the controller port.
+- The write-order queue fill, which is estimated from the controller port,
+  and answers of the local responder not taken by the initiator (the masters
+  take every answer at once, so none is held).
+- The first 4,096 cycles after START in the share tests, which are printed
+  but not judged.
 - Wait states of failure map reads under a log write.
 - Exclusive accesses (``awlock`` and ``arlock`` set).
