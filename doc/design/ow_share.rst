@@ -539,42 +539,42 @@ Test                      Case
 The window and bucket tests of ``test_share_win`` are listed in the table
 below.
 
-========================  ===================================================
-Test                      Case
-========================  ===================================================
-``firewall_order``        one window, 120 bursts of IDs 3 and 7 from both
-                          ports inside and outside it, DECERR with zero data
-                          in per-ID order, VIOL_COUNT per refused fragment,
-                          every violation address a refused fragment
-``commit_mid_write``      a 64-beat write with slow W beats, window committed
-                          over its row after three fragments, later
-                          fragments refused, their W beats dropped, DECERR
-``drain_counts``          mission traffic with 60 to 160 cycles of latency,
-                          two commits adding windows, drain end against the
-                          fragments forwarded before each commit, then a
-                          commit that only removes a window
-``hold_release``          window shrunk with BIST reads in flight, BIST write
-                          into the held rows granted, mission read of them
-                          refused, release only with the engine idle
-``bist_outside``          BIST read and write outside the windows, then a
-                          BIST read into a draining window, each fatal with
-                          ERROR 8 and not forwarded, soft reset recovery
-``share_saturated``       share 32, both ports and the BIST saturating, BIST
-                          fraction of the data beats in every 4,096-cycle
-                          window (steps of 512)
-``share_stalled``         as ``share_saturated`` with AR, AW, W, R and B
-                          stalled independently (ready or valid 80%, 75%,
-                          85%, 80% and 70% of cycles)
-``bucket_wait_bound``     BIST saturating at share 255 and 32, three weight
-                          pairs, longest grant wait
-``window_moves``          twelve commits that move, shrink, remove and add
-                          windows under mission and BIST traffic, the BIST
-                          stopped when a hold blocks a commit
-``hold_after_soft_reset`` soft reset with 29 BIST writes at the controller,
-                          the removed window held until they return, a
-                          mission write to it refused before and forwarded
-                          after the release
-========================  ===================================================
+=========================  ===================================================
+Test                       Case
+=========================  ===================================================
+``firewall_order``         one window, 120 bursts of IDs 3 and 7 from both
+                           ports inside and outside it, DECERR with zero data
+                           in per-ID order, VIOL_COUNT per refused fragment,
+                           every violation address a refused fragment
+``commit_mid_write``       a 64-beat write with slow W beats, window committed
+                           over its row after three fragments, later
+                           fragments refused, their W beats dropped, DECERR
+``drain_counts``           mission traffic with 60 to 160 cycles of latency,
+                           two commits adding windows, drain end against the
+                           fragments forwarded before each commit, then a
+                           commit that only removes a window
+``hold_release``           window shrunk with BIST reads in flight, BIST write
+                           into the held rows granted, mission read of them
+                           refused, release only with the engine idle
+``bist_outside``           BIST read and write outside the windows, then a
+                           BIST read into a draining window, each fatal with
+                           ERROR 8 and not forwarded, soft reset recovery
+``share_saturated``        share 32, both ports and the BIST saturating, BIST
+                           fraction of the data beats in every 4,096-cycle
+                           window (steps of 512)
+``share_stalled``          as ``share_saturated`` with AR, AW, W, R and B
+                           stalled independently (ready or valid 80%, 75%,
+                           85%, 80% and 70% of cycles)
+``bucket_wait_bound``      BIST saturating at share 255 and 32, three weight
+                           pairs, longest grant wait
+``window_moves``           twelve commits that move, shrink, remove and add
+                           windows under mission and BIST traffic, the BIST
+                           stopped when a hold blocks a commit
+``hold_after_soft_reset``  soft reset with 29 BIST writes at the controller,
+                           the removed window held until they return, a
+                           mission write to it refused before and forwarded
+                           after the release
+=========================  ===================================================
 
 The BIST fraction and the longest grant waits of these tests, measured by
 ``make test`` with seed 1, are listed in the table below. Waits are in
