@@ -595,12 +595,12 @@ The longest grant waits of ``test_share`` measured by ``make test`` with
 seed 1 are listed in the table below. Heads held by a full local responder
 queue are left out of the count.
 
-========================  =====  =====  =====  =====
-Test                      TM AR  CPU AR TM AW  CPU AW
-========================  =====  =====  =====  =====
-``grant_wait_bound``      8      8      8      7
-``delayed_write_data``    none   2      3      2
-========================  =====  =====  =====  =====
+========================  =====  ======  =====  ======
+Test                      TM AR  CPU AR  TM AW  CPU AW
+========================  =====  ======  =====  ======
+``grant_wait_bound``      8      8       8      7
+``delayed_write_data``    none   2       3      2
+========================  =====  ======  =====  ======
 
 The traffic manager sends no reads in ``delayed_write_data``.
 
