@@ -14,54 +14,113 @@ and worked concrete cases through it. A second reading of the plan added
 cases 11 to 16. The table below gives each failing case, its severity, the fix
 or the reason for none, and the test or run that covers it. A test named here
 is a line of the test lists run by ``make test``, and a model is run by
-``make model``.
+``make model``. Cases 17 to 21 come from a review of the windows and share
+plan, and cases 22 to 36 from a review of its specification before the RTL
+was written, in part by the window model.
 
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 No.   Failing case                                                Severity     Fix                                                         Covered by
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 1     up(r0,w1) then down(r1,w0) with AWREADY low while reads     high         The fence waits for every context to be free, the write     top_element_fence, issue_fence_range,
-      return. The fence counted issued ops only, so the first                  data pipeline and fork to be empty and both trackers to     issue_fence_one, model ow_order and
-      down step read an address before its w1 was issued.                      be empty.                                                   ow_issue_pipe
-2     Share 32/256, both ports saturating, bucket full. The       high         While a mission request waits on a channel the BIST is      share_grant_wait_bound, top_mission_wait_bound,
-      BIST took ten grants in a row and a waiting request was                  never granted twice in a row on it.                         proof wait_arb. The token bucket is not built.
-      granted in cycle 14 or 15.
+      return. The fence counted issued ops only, so the first                  data pipeline and fork to be empty and both trackers to be  issue_fence_one, model ow_order and
+      down step read an address before its w1 was issued.                      empty.                                                      ow_issue_pipe
+2     Share 32/256, both ports saturating, bucket full. The BIST  high         While a mission request waits on a channel the BIST is      share_grant_wait_bound,
+      took ten grants in a row and a waiting request was granted               never granted twice in a row on it.                         share_win_bucket_wait_bound,
+      in cycle 14 or 15.                                                                                                                   top_online_wait_online,
+                                                                                                                                           top_online_wait_share_top, proof wait_arb
 3     w0 then a looped up(r0,w1), up(r1,w0) with data keyed by    high         Data depends on the seed, the address, the background and   top_march_clean_backgrounds,
-      element and iteration. Every read of a good memory                       the invert bit only.                                        top_march_clean_loops
-      failed.
+      element and iteration. Every read of a good memory failed.               the invert bit only.                                        top_march_clean_loops
 4     A CPU read refused inside a window waited for an earlier    high         The refused request is accepted at once by a local          share_mixed_errors_one_id,
-      read of the same ID, and the next read of that ID waited                 responder. Issue and completion counts place its answer     top_mission_offline_switch
-      a whole round trip behind it.                                            among the ID's responses.
-5     A read fail and a write SLVERR in one cycle, or a read      medium-hig   h  At most one record per read, with any storm summary in   fmap_lanes_cross_one_read,
+      read of the same ID, and the next read of that ID waited a               responder. Issue and completion counts place its answer     top_mission_offline_switch
+      whole round trip behind it.                                              among the ID's responses.
+5     A read fail and a write SLVERR in one cycle, or a read      medium-high  At most one record per read, with any storm summary in   f  p_lanes_cross_one_read,
       crossing eight lane thresholds, needed two records in a                  that record. Write errors are counted and the first is      fmap_dead_lane_row_fault, fmap_write_errors,
       cycle on a log that never stalls.                                        captured in registers.                                      top_march_fault_mix
 6     A B with source 1 and an ID not outstanding wrapped the     medium-high  A response with an unused source or an ID not outstanding   share_stray_responses, top_mission_stray,
       per-ID count, and the next refused write of that ID hung.                is dropped, counted and raised as a fatal error.            top_stray_response_fatal
-7     A window shrunk under BIST writes in flight refused a       medium       The BIST check uses the active windows and every old        Not built. The window logic is in the known
-      write picked before the commit as a fatal error.                         window still held closed.                                   issues.
-8     Online, both ports reading, BIST writing. No mission AW     high         Every BIST grant in online and diagnostic mode needs a      Not built. The token bucket is in the known
-      ever waited, so BIST AWs were granted without tokens.                    token. Idle cycles add tokens.                              issues.
-9     Two row faults and a stuck cell. Lane masking hid the       high         Row and column storms are summarized like lane storms, a    fmap_dead_lane_row_fault, fmap_row_column_storms,
-      cell, or the rows filled the log first.                                  beat counts toward a lane storm only with at most two       top_march_fault_mix, top_diag_score_1 to 10   
-                                                                               failing lanes, and diagnosis is scored against the          (199 of 200 sets)
+7     A window shrunk under BIST writes in flight refused a       medium       The BIST check uses the active windows and every old        top_window_change_shrink,
+      write picked before the commit as a fatal error.                         window still held closed.                                   top_window_change_move,
+                                                                                                                                           top_window_change_remove,
+                                                                                                                                           share_win_hold_release
+8     Online, both ports reading, BIST writing. No mission AW     high         Every BIST grant in online and diagnostic mode needs a      share_win_share_saturated,
+      ever waited, so BIST AWs were granted without tokens.                    token. Idle cycles add tokens.                              top_online_share_reads_1 to _256,
+                                                                                                                                           top_online_share_writes_1 to _256,
+                                                                                                                                           top_online_share_mixed
+9     Two row faults and a stuck cell. Lane masking hid the       high         Row and column storms are summarized like lane storms, a    fmap_dead_lane_row_fault,
+      cell, or the rows filled the log first.                                  beat counts toward a lane storm only with at most two       fmap_row_column_storms, top_march_fault_mix,
+                                                                               failing lanes, and diagnosis is scored against the          top_diag_score_1 to 10 (199 of 200 sets)
                                                                                injected faults.
 10    A traffic manager issuing AWs far ahead of its W beats      medium       A mission write enters AW arbitration once its first W      share_delayed_write_data, top_mission_late_w
       filled the write-order queue and held the CPU's AW.                      beat is at the port.
 11    Overlapped steps of up(r0,w1). A rising write to column 5   high         Steps of an element with reads and writes wait until no     issue_row_order, top_march_fault_classes
       sets column 6 of the same row, but both reads issued                     earlier step on the same row holds a context, and such      (coupling), model ow_order
       before the write, so March C- missed the coupling fault.                 steps hold their context until their last response.
-12    A DDR4-2400 channel leaves at least 256 idle cycles in      high         A cycle without data beats adds a token only while no       Not built. The rule is in the architecture
-      4,096, each adding a token, so a 1/8 share rose to about                 mission request waits at either port.                       document and the token bucket is in the known
-      19%.                                                                                                                                 issues.
-13    A refused read between two allowed reads of one ID, while   high         Local R beats join a port's R stream at any beat            top_mission_same_id, top_mission_offline_switch.
-      the controller interleaves a burst of another ID. Local                  boundary.                                                   The allowed-refused-allowed order on one ID
-      beats waiting for the end of that burst blocked R for                                                                                needs window refusals, which are not built.
-      every port.
-14    16-beat mission reads on both ports cap the BIST at one     high         Mission bursts are split into fragments of at most four     Not built. The rule is in the architecture
-      grant per mission grant, 1/17 of the beats.                              beats ahead of the arbiters.                                document and the fragments are in the known
-                                                                                                                                           issues.
+12    A DDR4-2400 channel leaves at least 256 idle cycles in      high         A cycle without data beats adds a token only while no       share_win_share_saturated,
+      4,096, each adding a token, so a 1/8 share rose to about                 mission request waits at either port.                       share_win_share_stalled,
+      19%.                                                                                                                                 top_online_share_stalls
+13    A refused read between two allowed reads of one ID, while   high         Local R beats join a port's R stream at any beat boundary.  top_mission_same_id,
+      the controller interleaves a burst of another ID. Local                                                                              top_mission_offline_switch,
+      beats waiting for the end of that burst blocked R for                                                                                top_mission_window_refusals,
+      every port.                                                                                                                          share_win_firewall_order
+14    16-beat mission reads on both ports cap the BIST at one     high         Mission bursts are split into fragments of at most two      top_online_share_reads_16,
+      grant per mission grant, 1/17 of the beats.                              beats ahead of the arbiters (case 25).                      top_online_share_reads_256,
+                                                                                                                                           share_fragment_rate
 15    Dozens of hammer reads in flight can be served from two     high         Every hammer read carries a fence, so the next waits for    seq_hammer_and_pause, top_hammer_one_at_a_time
       row activations by a controller that favours open rows.                  the previous one to return.
-16    A block reset with a read and a write in the controller.    medium       The specification requires the controller and both          top_reset_block_mid_traffic, top_reset_block_s2
-      Old read data and owed W beats meet new transactions of                  mission initiators to be reset together with the block.
+16    A block reset with a read and a write in the controller.    medium       The specification requires the controller and both mission  top_reset_block_mid_traffic,
+      Old read data and owed W beats meet new transactions of                  initiators to be reset together with the block.             top_reset_block_s2
       the same ID.
+17    MAP written with a row select below AXI bit 12 while no     high         The map check runs at every commit, a failing commit        top_online_commit_map_check,
+      window is active, then a commit without START. A 2-beat                  changes nothing, and MAP is locked while any window is      regs_commit_map_check, regs_map_mode_locks
+      burst starting outside the window had its second beat                    active, pending or held.
+      inside it.
+18    Share 32/256, AR and R each stalled 20% by the controller.  high         A head waits whenever it is held by arbitration or the      share_win_share_stalled,
+      Heads held by a full controller stage counted as not                     controller side. Only a head held by its own port does      top_online_share_stalls,
+      waiting, so idle refills lifted the BIST to about 17.5%.                 not.                                                        top_online_share_ar_r_stalls
+19    A 16-beat mission write sent its first fragment before a    high         The firewall decides each fragment at its own grant and     share_win_commit_mid_write,
+      commit and the rest after it. The firewall decided once                  the drain counts fragments. A burst cut by a commit         top_online_commit_mid_burst, model ow_window
+      per burst, so later fragments entered the window.                        returns DECERR for its refused fragments.
+20    A commit held behind a drain took the shadow set as it      medium       A commit copies the shadow into a pending set at its        regs_window_pending, top_window_held_commit
+      stood when the drain ended, so a half-written later set                  write.
+      became active.
+21    A fatal stop or soft reset with BIST writes at the          high         A changed window stays held while any BIST request is       top_window_commit_after_fatal,
+      controller, then a commit removing the window. Its rows                  outstanding or the engine holds an op, and MODE is locked   top_window_commit_after_srst,
+      opened at once and an older BIST write overwrote a mission               while SRST_BUSY is set or a BIST request is outstanding.    share_win_hold_after_soft_reset
+      write.
+22    In the cycle of the commit pulse the new set was active     high         The pulse announces the set, and the active set, held       top_window_start_on_activation,
+      while the held slots and draining marks loaded one edge                  slots, draining marks and drain counts all load on the      share_win_window_moves, model ow_window
+      later, so a mission write reached rows still under test.                 next edge.
+23    A drain count loaded in the cycle of the ID's last          high         Drain counts load with the next value of the forward        share_win_drain_counts, model ow_window
+      completion kept that completion and never reached zero.                  counts.
+24    A fragment granted before a commit but still in the         high         The drain covers every fragment granted for forwarding,     top_window_commit_drain, model ow_window
+      controller stage was not drained.                                        and the forward counts increment at the grant.
+25    Both ports saturating with half reads, a write-only BIST    high         Fragments are two beats.                                    top_window_share_write_element,
+      element. One BIST grant per mission fragment capped the                                                                              top_window_share_read_element
+      BIST at 1/9 with four-beat fragments.
+26    A hold was released while a BIST request waited in the      high         A BIST request counts as outstanding from its               share_win_hold_release, model ow_window
+      block for a token, so that request left the BIST set.                    presentation, and BIST requests wait in ow_issue until
+                                                                               their grant.
+27    SHARE 0 with saturating mission traffic. No token ever      medium       START in online and diagnostic mode with SHARE 0 is         top_window_start_share_zero,
+      came and ABORT never ended.                                              refused, and SHARE is locked while busy.                    top_regs_locked_while_busy
+28    A moved window not in use stays held through a diagnostic   medium       None. The hold waits for the whole BIST to be idle, which   top_window_diag_read_only
+      loop, so a second commit stays pending until ABORT.                      keeps the rule simple. Listed as a known weakness.
+29    Below two tokens the AW BIST turn was vetoed after          medium       A BIST read that may be granted masks the BIST write        share_win_bucket_wait_bound
+      arbitration, leaving AW without a grant for about 64                     before AW arbitration.
+      cycles.
+30    The local B of a refused write fragment could precede its   medium       A refused write fragment's answer waits for its last W      top_window_refused_slow_w,
+      last W beat.                                                             beat.                                                       share_refusal_mid_burst
+31    A head decoded under the old map passed the firewall after  medium       The firewall decodes every head in every cycle with the     top_online_commit_map_check
+      a MAP write and a commit.                                                map in force.
+32    Same-cycle outcomes left open: two refusals, a commit in    low          Each is specified in the interface specification, sections  top_window_midrun_drain, regs_window_pending
+      the announce cycle, STATE during a mid-run drain, a W1C                  4.5 and 7.5.
+      write meeting a set event.
+33    The write-order queue was 16 fragments in one document and  low          16 fragments throughout.                                    share_delayed_write_data
+      16 bursts in another.
+34    A mixed element walked column fastest has too few requests  medium       The share figure is specified for a program that always     top_online_share_column_walk (figure only)
+      ready to take a 1/8 share.                                               has a request ready. Listed as a known weakness.
+35    ABORT with a BIST request presented and no token left it    low          An op presented to the arbiters counts as issued and ABORT  top_window_abort_w_owed
+      unclear whether the op was issued.                                       waits for its token.
+36    A waiting fragment can see nine other grants, not eight,    low          The firewall decides mission fragments at the grant with    share_win_bucket_wait_bound,
+      leaving one cycle of margin in the wait bound.                           no hold-off cycle, so the wait is at most 11 counted        top_online_wait_share_top
+                                                                               cycles.
 ====  ==========================================================  ===========  ==========================================================  ==============================================
