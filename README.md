@@ -23,17 +23,28 @@ block runs on one 320 MHz clock.
 
 ## 2. Features
 
-The features below are built and tested. What is not built yet is listed in
-`doc/known_issues.rst`.
+The features below are built and tested. Known weaknesses and unmet checks
+are listed in `doc/known_issues.rst`.
 
-* Offline BIST runs: the BIST owns the channel once forwarded mission
-  transactions have completed, and mission requests get SLVERR in request order
-  per ID.
+* Three modes chosen at run time. Offline, the BIST owns the channel once
+  forwarded mission transactions have completed, and mission requests get
+  SLVERR in request order per ID. Online, the BIST runs inside up to four
+  quarantine windows at its share while mission traffic runs everywhere else.
+  Diagnostic, one element loops over its range inside a window until ABORT.
+* Quarantine windows written in shadow registers and committed atomically,
+  with a pending set behind a drain, a firewall that answers mission fragments
+  inside a closed window with DECERR, a drain of the mission fragments granted
+  before a commit, old windows held closed while BIST ops remain, a check of
+  every BIST request against its windows, and a window-change stop.
+* Mission bursts of up to 256 beats cut into two-beat fragments ahead of the
+  arbiters, with their responses merged back into one response per burst.
+* Token-bucket BIST share in steps of 1/256 with a cap of eight tokens, beside
+  weighted round robin between the mission ports.
 * 64-instruction program store with March elements (up or down, column, row
   or bank group fastest, one to six read or write ops with inversion), loops
   nested four deep, row hammering one read at a time and retention pauses.
 * Run-time bit-select map between rank, bank group, bank, row and column and
-  the AXI address, with its check at START.
+  the AXI address, with its check at START and at every window commit.
 * Single-beat bursts with 128 reads and 64 writes in flight, per-address
   program order under a controller that reorders across IDs, element fences
   and same-row ordering in elements that mix reads and writes.
@@ -43,10 +54,10 @@ The features below are built and tested. What is not built yet is listed in
 * 256-record failure log, saturating DQ, column and row counters, and lane,
   row and column storm summaries.
 * 64 Kbit row bitmap over a programmable 4,096-row window across all 16 banks,
-  and a classifier that labels each record cell, row, column, DQ or bank.
-* Mission pass-through in online mode, weighted round robin between the mission
-  ports, stray-response detection, abort, BIST soft reset and block reset under
-  traffic.
+  held in two copies so that register reads never wait on updates, and a
+  classifier that labels each record cell, row, column, DQ or bank.
+* Stray-response detection, abort, BIST soft reset and block reset under
+  mission traffic.
 
 ## 3. Running
 
@@ -77,7 +88,8 @@ behind each target are described in `tools/README.rst`.
 
 ## 4. Measured results
 
-The results below come from the make target named in each row.
+The results below come from the make target named in each row, on the
+design as it stands in this repository.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -87,14 +99,18 @@ The results below come from the make target named in each row.
 | Read-then-write element, column fastest | 0.9 (design budget) | 0.015 | `make test` (top_streaming_rate) |
 | First six fault classes caught under March C-, log equal to the model | all | all | `make test` (top_march_fault_classes) |
 | Random fault sets classified correctly | at least 190 of 200 | 199 of 200 | `make test` (top_diag_score_1 to 10) |
-| Longest mission wait for a grant, counted cycles | at most 12 | 10 | `make test` (share_grant_wait_bound) |
-| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +907 ps | `make synth` |
-| Cells (registers) | | 252,378 (56,225) | `make synth` |
-| Line and branch coverage | at least 90% each | 98.7% and 98.1% | `make coverage` |
-| Mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
+| BIST share of data beats at SHARE 32, both ports saturating, every 4,096-cycle window | 11.5% to 13.5% | 12.21% to 12.68% | `make test` (top_online_share_reads_1 to top_online_share_ar_r_stalls) |
+| Longest mission wait for a grant beside an online run, counted cycles | at most 12 | 9 (SHARE 32), 11 (SHARE 255) | `make test` (top_online_wait_online, top_online_wait_share_top) |
+| Longest mission wait for a grant beside a diagnostic run, counted cycles | at most 12 | 10 | `make test` (top_online_wait_diagnostic) |
+| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +943 ps | `make synth` |
+| Cells (registers) | | 294,199 (62,584) | `make synth` |
+| Line and branch coverage | at least 90% each | 99.0% and 97.8% | `make coverage` |
+| Mutants killed | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 
-The read-then-write rate with the column fastest is one step per read and
-write round trip, because steps of one row are kept in order to catch coupling
-between its columns. The online sharing target is not measured yet, and the
-one missed fault set is explained in the known issues. The proofs, their
-sizes and depths are listed in `formal/README.rst`.
+The share figures cover bursts of 1, 4, 16 and 256 beats, reads, writes and
+both, and controller stalls on every channel, with March C- walked bank group
+fastest. Walked column fastest, its mixed elements keep the steps of one row
+in order and take 1.64% to 1.83% (top_online_share_column_walk), as listed in
+the known issues, as does the column-fastest read-then-write rate. The one
+missed fault set is explained there too. The proofs, their sizes and depths
+are listed in `formal/README.rst`.
