@@ -144,9 +144,11 @@ still carry the state from before the reset.
 2.4 Modes
 ---------
 
-START is refused in online and diagnostic mode in this build (Owerri-MBIST
-interface specification, section 4.1), so every BIST run of these tests is
-offline. A mission request is judged by the mode in which it was taken and
+The BIST runs of the tests of ``dv/lists/top-mission.tests`` are offline,
+and the online and diagnostic runs are in the tests of section 5. A mission
+fragment is judged by the mode and the closed windows in force at its grant
+(Owerri-MBIST interface specification, section 7.5). A mission request is
+judged by the mode in which it was taken and
 answered. When it is taken more than two cycles after a MODE write and
 answered before the next one, it must be forwarded in online mode, and in
 offline mode it must be answered by the block with SLVERR and never reach the
