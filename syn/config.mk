@@ -1,18 +1,22 @@
 # =============================================================================
-# config.mk  OpenROAD flow settings for ow_top on ASAP7
+# config.mk  OpenROAD flow settings for ow_top and its units on ASAP7
 # =============================================================================
 
 PROJECT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # Design
-export DESIGN_NAME         = ow_top
-export DESIGN_NICKNAME     = ow_top
+# UNIT names the module laid out, ow_top or one of its units. A unit is
+# synthesized as the top, with each interface port flattened to one port a
+# modport member.
+UNIT                      ?= ow_top
+export DESIGN_NAME         = $(UNIT)
+export DESIGN_NICKNAME     = $(UNIT)
 export PLATFORM            = asap7
 export VERILOG_FILES      := $(shell cd $(PROJECT) && flatten() { while read -r word path; do \
   case "$$word" in (-f) flatten < "$$path" ;; (""|//*) ;; (*) echo "$(PROJECT)/$$word" ;; esac; \
   done; }; flatten < rtl/ow_top.f)
 export SDC_FILE            = $(PROJECT)/syn/ow_top.sdc
-export SYNTH_NETLIST_FILES ?= $(PROJECT)/build/synth/ow_top.v
+export SYNTH_NETLIST_FILES ?= $(PROJECT)/build/pnr/$(UNIT)/synth/$(UNIT).v
 
 # Macros
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
@@ -30,6 +34,28 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Reports
+# The final report gives slack over both corners at once. This hook adds the
+# slack of each corner and the routing status for the sign-off check.
+export POST_FINAL_REPORT_TCL = $(PROJECT)/syn/report_corners.tcl
+
 # Floorplan and placement
 export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.60
+
+# Timing repair
+# Hold is repaired to 10 ps beyond the constraint. Repaired to 0 ps, ow_issue
+# ended 1.6 ps short of hold at the fast corner on a few paths once routed,
+# because the routed wires differ a little from the estimate of the repair.
+export HOLD_SLACK_MARGIN   = 10
+
+# Die size
+# ow_share and ow_addr have about 6,700 and 2,700 ports. The die at 45%
+# utilization has too short an edge for them, so their cores are filled less.
+ifeq ($(UNIT),ow_share)
+export CORE_UTILIZATION    = 30
+endif
+
+ifeq ($(UNIT),ow_addr)
+export CORE_UTILIZATION    = 25
+endif
