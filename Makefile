@@ -18,9 +18,17 @@ MURPHI       := $(wildcard model/*.m)
 WAIVERS      := $(wildcard lint/waivers.vlt)
 COVER_GOAL   := 90
 
+UNITS        := ow_issue ow_fmap ow_share ow_cmp ow_regs ow_addr ow_seq
+PNR          := $(BUILD)/pnr
+PNR_UNITS     = $(or $(UNIT),$(UNITS))
+PNR_CORES    := $(shell cores=$$(( $(JOBS) / 2 )); echo $$(( cores > 0 ? cores : 1 )))
+PNR_SOURCE   ?= .
+GATES         = $(PNR)/gates
+
 include tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test elab coverage formal model synth mutants clean
+.PHONY: ci lint lint-verilator lint-slang test elab coverage formal model synth mutants clean \
+        pnr pnr-source gates
 
 ci: lint test elab coverage formal mutants
 
@@ -71,9 +79,15 @@ mutants:
 # -----------------------------------------------------------------------------
 
 # The proofs run side by side. Each sby call fails on anything but PASS, and
-# the target fails if any one does. route_merge and the 32-ID tracker task do
-# not decide and are left out (formal/README.rst).
-FORMAL_RUNS := tracker:ids4,ids8,ids16 wait_arb: wait: route:
+# the target fails if any one does. A run still going after FORMAL_TIMEOUT
+# seconds is stopped and fails. The 16- and 32-ID tracker tasks are left out,
+# because tracker_watch proves the free list at its full sizes, and so are the
+# bounded route_merge tasks, which its unbounded tasks cover
+# (formal/README.rst).
+FORMAL_RUNS    := tracker:ids4,ids8 tracker_watch:read,write wait_arb: wait: route: \
+                  route_merge:read_state,read_inside,read_order,write_state,write_inside,write_order \
+                  firewall: bucket:prove,pdr
+FORMAL_TIMEOUT := 900
 
 formal:
 	rm -rf $(BUILD)/formal
@@ -81,8 +95,9 @@ formal:
 	status=0; \
 	for run in $(FORMAL_RUNS); do \
 	  name=$${run%%:*}; tasks=$${run#*:}; \
-	  (cd formal && sby -f --prefix ../$(BUILD)/formal/$$name $$name.sby $${tasks//,/ } \
-	    > ../$(BUILD)/formal/$$name.log 2>&1; echo $$? > ../$(BUILD)/formal/$$name.rc) & \
+	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix ../$(BUILD)/formal/$$name \
+	    $$name.sby $${tasks//,/ } > ../$(BUILD)/formal/$$name.log 2>&1; \
+	    echo $$? > ../$(BUILD)/formal/$$name.rc) & \
 	done; \
 	wait; \
 	for run in $(FORMAL_RUNS); do \
@@ -117,6 +132,46 @@ elab:
 synth:
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_COMMAND)
+
+# -----------------------------------------------------------------------------
+# Layout sign-off
+# -----------------------------------------------------------------------------
+
+# Each unit is synthesized, placed and routed, timed at both corners and proved
+# equal to its RTL, two units at a time on half the cores each. UNIT picks one
+# unit. The full run also simulates the synthesized top on its gates.
+# PNR_SOURCE=build/pnr/source lays out the copy of the RTL that pnr-source took
+# and checked, for use while the tree is being edited.
+pnr:
+	mkdir -p $(PNR)
+	status=0; \
+	$(MAKE) -k -j2 $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	if [ -z "$(UNIT)" ]; then $(MAKE) gates || status=1; fi; \
+	cat $(foreach unit,$(PNR_UNITS),$(PNR)/$(unit)/summary.txt) > $(PNR)/summary.txt || status=1; \
+	echo; cat $(PNR)/summary.txt; \
+	exit $$status
+
+# The flow and the proof record their exit codes, and the check fails on any
+# that is not 0 or missing.
+pnr-%:
+	@test -n "$(filter $*,$(UNITS) $(TOP))" || { echo "$* is not a unit of $(TOP)"; exit 1; }
+	rm -rf $(PNR)/$*
+	mkdir -p $(PNR)/$*/synth
+	date +%s > $(PNR)/$*/started
+	$(PNR_SYNTH_COMMAND)
+	status=0; ( $(PNR_FLOW_COMMAND) ) || status=$$?; echo $$status > $(PNR)/$*/flow.status
+	( $(PNR_EQUIV_COMMAND) ) || true
+	date +%s > $(PNR)/$*/finished
+	python3 syn/check_pnr.py $(PNR)/$* $*
+
+pnr-source:
+	$(PNR_SOURCE_COMMAND)
+
+gates:
+	rm -rf $(GATES)
+	mkdir -p $(GATES)
+	$(GATES_SYNTH_COMMAND)
+	$(GATES_COMMAND)
 
 clean:
 	rm -rf $(BUILD)

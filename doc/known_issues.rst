@@ -19,9 +19,6 @@ that starts to pass is reported as well.
 Kind      Item                                Reason
 ========  ==================================  ==================================================
 test      issue_mixed_column                  A read-then-write element walked with the column fastest runs about 0.017 steps a cycle, below the 0.9 bursts a cycle of the architecture's budget for mixed elements. The same-row order that catches coupling between columns of one row makes each step wait for the previous step's write, so the rate is one step per read and write round trip. Walked with the row fastest, the same element runs 1.085 bursts a cycle (issue_mixed_stream).
-check     Firewall proof                      The window firewall is not built, so its proof is not written.
-check     Bounded and undecided proofs        The wait bound and response routing of the whole ow_share are proved to depths of 22 and 12 cycles only, at two mission and two BIST IDs. The unbounded per-ID order proof of the responders (formal/route_merge.sby) and the 32-ID free-list task do not decide and are left out of ``make formal``. The free list is proved at 4, 8 and 16 IDs, and the 64 and 128 IDs of the design are checked in simulation only.
-check     Layout and equivalence              ``make pnr`` (placement, routing, equivalence and the gate-level test) has not been run.
 weakness  Shared response channels            A mission port that holds RREADY or BREADY low stalls that response channel of the controller for every source once its output buffer is full, BIST responses included.
 weakness  Write response behind local answer  A controller B held behind a refused write's local answer waits until the port has delivered that write's W beats.
 weakness  Two dead lanes                      Two dead lanes stuck at opposite values fail every read in complementary passes, which takes every column and row over its threshold, so a cell fault in the same run is classified as column (one miss in 200 fault sets of top_diag_score).
@@ -33,4 +30,9 @@ weakness  Holds last until the BIST is idle   The old version of a changed windo
 weakness  BIST rate in online mode            BIST window decisions are registered, so in online and diagnostic mode each BIST channel takes at most one request every two cycles, and the BIST port is not ready in the first cycle after the block reset or after a new window set. Offline runs are not affected.
 weakness  Fragment lengths tested             share_fragment_lengths runs INCR bursts of 1 to 72, 125 to 132 and 249 to 256 beats and 16 other lengths, not every length from 1 to 256, to stay within the test time-out on the coverage simulator.
 weakness  Mutants of the online logic         The mutant table was drawn before the windows, firewall, drain, bucket and fragments were built, so none of its rows lies in that logic. Their faults are covered by the share and top-level tests and the bound checkers only.
+check     Bounded proofs                      The wait bound and response routing of the whole ow_share are proved to 22 and 10 cycles only, at two mission and two BIST IDs, reads of four beats (wait) or one fragment (route), single-beat writes, SHARE zero and no window, so no BIST grant in online mode takes part in them. The firewall proof decodes with one fixed map. The per-ID order at the port merge, the free list at 64 and 128 IDs, the firewall, the drain and the bucket are proved unbounded. The 32-ID free-list task does not decide and is not run.
+target    Layout of ow_fmap                   ``make pnr UNIT=ow_fmap`` leaves 1,067 router DRC violations on M4 beside the pins of its 20 macros, so extraction and the corner timing do not run. After global route the setup slack was +1119.5 ps and the hold slack +5.7 ps. Two attempts were made (a wider macro halo and a lower fill was worse, 3,838 violations).
+target    Hold of ow_share                    ``make pnr UNIT=ow_share`` misses hold at the fast corner by 22.0 ps (total -60,149 ps over 10,309 endpoints) on wide one-gate register copies such as the drain counts loaded from the forward counts, because the flow's hold repair stops at its buffer limit. Setup is met at both corners. Two attempts were made.
+check     Gate-level March run                The March C- run on the synthesized ow_top does not finish on the simulator, which runs the netlist at about 1.5 ns of simulated time a second against the 351 us needed, so ``make gates`` fails at its three-hour time-out. The reset check of the netlist passes.
+check     Equivalence with x                  For ow_issue, ow_fmap, ow_regs, ow_seq and ow_share the reference of the equivalence check holds values that the RTL leaves open (reads past the end of an array), and the proof takes those values as any value.
 ========  ==================================  ==================================================

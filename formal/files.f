@@ -17,4 +17,6 @@ ow_share_local.sv
 ow_share_route.sv
 ow_share_worder.sv
 ow_share_bist.sv
+ow_share_win.sv
+ow_share_bucket.sv
 ow_share.sv

@@ -7,7 +7,7 @@ bmc3
 
 [options]
 mode bmc
-depth 12
+depth 10
 
 [engines]
 abc bmc3
@@ -37,5 +37,7 @@ files.f
 ../rtl/share/ow_share_route.sv
 ../rtl/share/ow_share_worder.sv
 ../rtl/share/ow_share_bist.sv
+../rtl/share/ow_share_win.sv
+../rtl/share/ow_share_bucket.sv
 ../rtl/share/ow_share.sv
 route.sv

@@ -7,7 +7,7 @@ module formal_route
   import ow_share_pkg::*;
 #(
     parameter int unsigned IDS_USED   = 2,
-    parameter int unsigned BEATS_USED = 4
+    parameter int unsigned BEATS_USED = FRAGMENT_BEATS
 ) (
     input logic clk,
     input logic rst_n,
@@ -101,6 +101,8 @@ module formal_route
   assign cfg.bitmap_row_first = '0;
   assign cfg.windows          = '0;
   assign cfg.window_commit    = 1'b0;
+  assign cfg.window_changed   = '0;
+  assign cfg.window_new       = '0;
 
   assign run.run_start        = run_start;
   assign run.run_active       = run_active;
@@ -108,6 +110,7 @@ module formal_route
   assign run.cmp_busy         = 1'b0;
   assign run.fmap_busy        = 1'b0;
   assign run.halt             = 1'b0;
+  assign run.engine_idle      = 1'b1;
   assign ctl.soft_reset       = soft_reset;
   assign fwdec.rank           = '0;
   assign fwdec.row            = '0;
@@ -217,6 +220,8 @@ module formal_route
     end
   end
 
+  // Reads are at most one fragment long, so every request has one grant.
+  // The order of fragments is checked by route_merge.
   for (genvar p = 0; p < PORTS; p++) begin : g_env
     always_comb begin
       assume ((weight[p] >= WEIGHT_W'(1)) && (weight[p] <= WEIGHT_W'(4)));

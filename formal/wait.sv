@@ -95,6 +95,8 @@ module formal_wait
   assign cfg.bitmap_row_first = '0;
   assign cfg.windows          = '0;
   assign cfg.window_commit    = 1'b0;
+  assign cfg.window_changed   = '0;
+  assign cfg.window_new       = '0;
 
   assign run.run_start        = run_start;
   assign run.run_active       = run_active;
@@ -102,6 +104,7 @@ module formal_wait
   assign run.cmp_busy         = 1'b0;
   assign run.fmap_busy        = 1'b0;
   assign run.halt             = 1'b0;
+  assign run.engine_idle      = 1'b1;
   assign ctl.soft_reset       = soft_reset;
   assign fwdec.rank           = '0;
   assign fwdec.row            = '0;
@@ -219,11 +222,13 @@ module formal_wait
     end
   end
 
+  // Writes are single beats, so a port master marks every W beat last
   for (genvar p = 0; p < PORTS; p++) begin : g_env
     always_comb begin
       assume ((weight[p] >= WEIGHT_W'(1)) && (weight[p] <= WEIGHT_W'(4)));
       assume ((arid[p] < MISSION_ID_W'(IDS_USED)) && (awid[p] < MISSION_ID_W'(IDS_USED)));
       assume (arlen[p] < 8'(BEATS_USED));
+      assume (wlast[p]);
     end
   end
 
@@ -258,6 +263,8 @@ module formal_wait
     logic       w_first;
     logic       ar_grant;
     logic       aw_grant;
+    logic       ar_last_grant;
+    logic       aw_last_grant;
     logic [2:0] ar_pending;
     logic [2:0] aw_pending;
     logic [2:0] w_firsts;
@@ -269,9 +276,14 @@ module formal_wait
 
     assign ar_accept = arvalid[p] && port_arready[p];
     assign aw_accept = awvalid[p] && port_awready[p];
-    assign w_first   = wvalid[p] && port_wready[p] && w_next_first;
-    assign ar_grant  = u_share.ar_grant[p];
-    assign aw_grant  = u_share.aw_grant[p];
+    assign w_first = wvalid[p] && port_wready[p] && w_next_first;
+    assign ar_grant = u_share.ar_grant[p];
+    assign aw_grant = u_share.aw_grant[p];
+
+    // A request stays pending until its last fragment is granted, and every
+    // fragment grant restarts the wait
+    assign ar_last_grant = ar_grant && u_share.ar_head[p].last_fragment;
+    assign aw_last_grant = aw_grant && u_share.aw_head[p].last_fragment;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -280,8 +292,8 @@ module formal_wait
         w_firsts     <= '0;
         w_next_first <= 1'b1;
       end else begin
-        ar_pending <= ar_pending + 3'(ar_accept) - 3'(ar_grant);
-        aw_pending <= aw_pending + 3'(aw_accept) - 3'(aw_grant);
+        ar_pending <= ar_pending + 3'(ar_accept) - 3'(ar_last_grant);
+        aw_pending <= aw_pending + 3'(aw_accept) - 3'(aw_last_grant);
         w_firsts   <= w_firsts + 3'(w_first) - 3'(aw_grant);
         if (wvalid[p] && port_wready[p]) begin
           w_next_first <= wlast[p];

@@ -12,5 +12,9 @@ bind ow_issue_ids ow_formal_tracker #(
     .take_id  (take_id),
     .give     (give),
     .give_id  (give_id),
-    .count    (count_q)
+    .full     (full),
+    .count    (count_q),
+    .head     (head),
+    .tail     (tail),
+    .entries  (entries)
 );

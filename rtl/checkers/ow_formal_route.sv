@@ -41,9 +41,11 @@ module ow_formal_route
     input logic [PORTS-1:0]                   ar_grant,
     input logic [PORTS-1:0]                   ar_local_grant,
     input logic [PORTS-1:0][MISSION_ID_W-1:0] ar_grant_id,
+    input logic [PORTS-1:0]                   ar_grant_last,
     input logic [PORTS-1:0]                   aw_grant,
     input logic [PORTS-1:0]                   aw_local_grant,
     input logic [PORTS-1:0][MISSION_ID_W-1:0] aw_grant_id,
+    input logic [PORTS-1:0]                   aw_grant_last,
     input logic [PORTS-1:0]                   r_ctrl_done,
     input logic [PORTS-1:0][MISSION_ID_W-1:0] r_ctrl_done_id,
     input logic [PORTS-1:0]                   r_local_done,
@@ -154,10 +156,15 @@ module ow_formal_route
   // ==========================================================================
   // Local and forwarded answers in request order
   // ==========================================================================
-  // Each grant queues whether it is answered locally. Each completion at the
-  // port's merge must be of the kind at the head of its ID's queue.
+  // Each fragment grant queues whether it is answered locally and whether it
+  // ends its burst. Each completion at the port's merge must be of the kind at
+  // the head of its ID's queue, and the port answers a burst only once the
+  // merge has completed its last fragment.
   logic [CHANNELS-1:0][PORTS-1:0]                   grant;
   logic [CHANNELS-1:0][PORTS-1:0]                   grant_local;
+  logic [CHANNELS-1:0][PORTS-1:0]                   grant_last;
+  logic [CHANNELS-1:0][PORTS-1:0]                   burst_out;
+  logic [CHANNELS-1:0][PORTS-1:0][MISSION_ID_W-1:0] burst_out_id;
   logic [CHANNELS-1:0][PORTS-1:0][MISSION_ID_W-1:0] grant_id;
   logic [CHANNELS-1:0][PORTS-1:0]                   ctrl_done;
   logic [CHANNELS-1:0][PORTS-1:0][MISSION_ID_W-1:0] ctrl_done_id;
@@ -166,6 +173,9 @@ module ow_formal_route
 
   assign grant         = {aw_grant, ar_grant};
   assign grant_local   = {aw_local_grant, ar_local_grant};
+  assign grant_last    = {aw_grant_last, ar_grant_last};
+  assign burst_out     = {port_bvalid & port_bready, port_rvalid & port_rready & port_rlast};
+  assign burst_out_id  = {port_bid, port_rid};
   assign grant_id      = {aw_grant_id, ar_grant_id};
   assign ctrl_done     = {b_ctrl_done, r_ctrl_done};
   assign ctrl_done_id  = {b_ctrl_done_id, r_ctrl_done_id};
@@ -176,31 +186,40 @@ module ow_formal_route
     for (genvar p = 0; p < PORTS; p++) begin : g_port
       for (genvar id = 0; id < MISSION_IDS; id++) begin : g_id
         logic [ KINDS-1:0] kinds;
+        logic [ KINDS-1:0] lasts;
         logic [KIND_W-1:0] write_ptr;
         logic [KIND_W-1:0] read_ptr;
         logic [  KIND_W:0] held;
         logic              push;
         logic              pop_ctrl;
         logic              pop_local;
+        logic              pop_last;
+        logic              answer;
+        logic [OPEN_W-1:0] whole;
 
         assign push      = grant[ch][p] && (grant_id[ch][p] == MISSION_ID_W'(id));
         assign pop_ctrl  = ctrl_done[ch][p] && (ctrl_done_id[ch][p] == MISSION_ID_W'(id));
         assign pop_local = local_done[ch][p] && (local_done_id[ch][p] == MISSION_ID_W'(id));
+        assign pop_last  = (pop_ctrl || pop_local) && lasts[read_ptr];
+        assign answer    = burst_out[ch][p] && (burst_out_id[ch][p] == MISSION_ID_W'(id));
 
         always_ff @(posedge clk) begin
           if (!rst_n) begin
             write_ptr <= '0;
             read_ptr  <= '0;
             held      <= '0;
+            whole     <= '0;
           end else begin
             if (push) begin
               kinds[write_ptr] <= grant_local[ch][p];
+              lasts[write_ptr] <= grant_last[ch][p];
               write_ptr        <= write_ptr + 1'b1;
             end
             if (pop_ctrl || pop_local) begin
               read_ptr <= read_ptr + 1'b1;
             end
-            held <= held + (KIND_W + 1)'(push) - (KIND_W + 1)'(pop_ctrl || pop_local);
+            held  <= held + (KIND_W + 1)'(push) - (KIND_W + 1)'(pop_ctrl || pop_local);
+            whole <= whole + OPEN_W'(pop_last) - OPEN_W'(answer);
           end
         end
 
@@ -217,6 +236,11 @@ module ow_formal_route
         assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
             (pop_ctrl || pop_local) && (held != '0) |-> kinds[read_ptr] == pop_local)
         else $error("channel %0d port %0d ID %0d answered out of request order", ch, p, id);
+
+        a_whole :
+        assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+            answer |-> (whole != '0) || pop_last)
+        else $error("channel %0d port %0d ID %0d answered before its last fragment", ch, p, id);
       end
     end
   end

@@ -14,7 +14,11 @@ module ow_formal_tracker #(
     input logic [   ID_W-1:0] take_id,
     input logic               give,
     input logic [   ID_W-1:0] give_id,
-    input logic [COUNT_W-1:0] count
+    input logic               full,
+    input logic [COUNT_W-1:0] count,
+    input logic [   ID_W-1:0] head,
+    input logic [   ID_W-1:0] tail,
+    input logic [   ID_W-1:0] entries  [IDS]
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -78,5 +82,44 @@ module ow_formal_tracker #(
   a_total :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) count + outstanding_count == COUNT_W'(IDS))
   else $error("%0d free and %0d outstanding IDs of %0d", count, outstanding_count, IDS);
+
+  a_ring :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      (count <= COUNT_W'(IDS)) && (ID_W'(tail - head) == ID_W'(count)))
+  else $error("ring from %0d to %0d holds %0d IDs", head, tail, count);
+
+  a_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      (available == (count != '0)) && (full == (count == COUNT_W'(IDS))))
+  else $error("flags disagree with %0d free IDs", count);
+
+  // ==========================================================================
+  // Place of each free ID
+  // ==========================================================================
+  // Each ID remembers the ring slot it was last written to. A free ID must
+  // still sit in that slot, inside the live part of the ring. With the total
+  // above this also shows that no live slot holds an ID twice.
+  logic [IDS-1:0][ID_W-1:0] home;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        home[id] <= ID_W'(id);
+      end
+    end else if (give) begin
+      home[give_id] <= tail;
+    end
+  end
+
+  for (genvar id = 0; id < IDS; id++) begin : g_id
+    logic home_live;
+
+    assign home_live = COUNT_W'(ID_W'(home[id] - head)) < count;
+
+    a_free_held :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        !outstanding[id] |-> home_live && (entries[home[id]] == ID_W'(id)))
+    else $error("free ID %0d not in ring slot %0d", id, home[id]);
+  end
 
 endmodule
