@@ -35,4 +35,5 @@ target    Layout of ow_fmap                   ``make pnr UNIT=ow_fmap`` leaves 1
 target    Hold of ow_share                    ``make pnr UNIT=ow_share`` misses hold at the fast corner by 22.0 ps (total -60,149 ps over 10,309 endpoints) on wide one-gate register copies such as the drain counts loaded from the forward counts, because the flow's hold repair stops at its buffer limit. Setup is met at both corners. Two attempts were made.
 check     Gate-level March run                The March C- run on the synthesized ow_top does not finish on the simulator, which runs the netlist at about 1.5 ns of simulated time a second against the 351 us needed, so ``make gates`` fails at its three-hour time-out. The reset check of the netlist passes.
 check     Equivalence with x                  For ow_issue, ow_fmap, ow_regs, ow_seq and ow_share the reference of the equivalence check holds values that the RTL leaves open (reads past the end of an array), and the proof takes those values as any value.
+check     Layout of changed units             ow_issue and ow_fmap were laid out on an earlier copy of their RTL and have changed since (the idle flag of ow_issue, the register read port of the bitmap in ow_fmap). ``make pnr`` was not run on them again.
 ========  ==================================  ==================================================

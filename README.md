@@ -81,10 +81,13 @@ listed below.
 | `formal`   | the SymbiYosys proofs of `formal/` (see `formal/README.rst`)    |
 | `mutants`  | the deliberate test bugs of `dv/mutants/mutants.tsv`           |
 | `synth`    | synthesis of the full design for ASAP7 at the slow corner       |
+| `pnr`      | layout of each unit (`UNIT=` picks one), timing at both corners, equivalence of the routed netlist, then `gates` |
+| `gates`    | the synthesized `ow_top` on the simulator: control outputs after reset from x, and a March C- run |
 | `model`    | the Murphi protocol models of `model/`, outside CI              |
 
 Outputs are written below `build/`. The tools, their versions and the tool
-behind each target are described in `tools/README.rst`.
+behind each target are described in `tools/README.rst`. `make pnr` and
+`make gates` run outside CI.
 
 ## 4. Measured results
 
@@ -106,6 +109,16 @@ design as it stands in this repository.
 | Cells (registers) | | 294,199 (62,584) | `make synth` |
 | Line and branch coverage | at least 90% each | 99.0% and 97.8% | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
+| Units routed with no DRC violation and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | five (ow_issue, ow_cmp, ow_regs, ow_addr, ow_seq) | `make pnr` |
+| Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | +1306/+1696, +40.9/+8.1 ps | `make pnr UNIT=ow_issue` |
+| Worst slack after routing, ow_cmp: setup WC/BC, hold WC/BC | at least 0 ps | +1119/+1161, +40.8/+7.4 ps | `make pnr UNIT=ow_cmp` |
+| Worst slack after routing, ow_regs: setup WC/BC, hold WC/BC | at least 0 ps | +961/+1084, +38.1/+7.3 ps | `make pnr UNIT=ow_regs` |
+| Worst slack after routing, ow_addr: setup WC/BC, hold WC/BC | at least 0 ps | +760/+985, +65.8/+8.8 ps | `make pnr UNIT=ow_addr` |
+| Worst slack after routing, ow_seq: setup WC/BC, hold WC/BC | at least 0 ps | +1106/+1153, +67.5/+9.4 ps | `make pnr UNIT=ow_seq` |
+| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +739/+972, +19.4/−22.0 ps | `make pnr UNIT=ow_share` |
+| Router DRC violations, ow_fmap | 0 | 1,067 | `make pnr UNIT=ow_fmap` |
+| Routed netlists proved equal to their RTL | every unit | all seven | `make pnr` |
+| Control outputs known after reset from x, synthesized ow_top | all | all | `make gates` |
 
 The share figures cover bursts of 1, 4, 16 and 256 beats, reads, writes and
 both, and controller stalls on every channel, with March C- walked bank group
@@ -114,3 +127,15 @@ in order and take 1.64% to 1.83% (top_online_share_column_walk), as listed in
 the known issues, as does the column-fastest read-then-write rate. The one
 missed fault set is explained there too. The proofs, their sizes and depths
 are listed in `formal/README.rst`.
+
+Layout runs unit by unit, because the design is about 294,000 cells. Each
+unit is synthesized as the top, with its interface ports flattened by the
+synthesis tool, and taken through the stock flow from `syn/config.mk` and
+`syn/ow_top.sdc`. ow_regs, ow_seq, ow_addr and ow_share were laid out on the
+RTL of this repository. ow_issue, ow_cmp and ow_fmap were laid out on an
+earlier copy, and ow_issue (its idle flag) and ow_fmap (its bitmap read port)
+have changed a little since without being laid out again. ow_share misses
+hold at the fast corner and ow_fmap leaves router violations beside its
+macros, each after two attempts, and the March C- run on the synthesized top
+does not finish on the simulator. These misses are in the known issues. The
+tools behind each target are described in `tools/README.rst`.
