@@ -13,7 +13,7 @@ module ow_share_tb
     input  logic [    WEIGHT_W-1:0] cfg_weight_tm,
     input  logic [    WEIGHT_W-1:0] cfg_weight_cpu,
     input  logic [     SHARE_W-1:0] cfg_share,
-    input  logic [            31:0] windows_key,
+    input  logic                    windows_driven,
     input  logic [WINDOWS_FLAT-1:0] cfg_windows,
     input  logic                    cfg_window_commit,
     input  logic [     WINDOWS-1:0] cfg_window_changed,
@@ -193,9 +193,9 @@ module ow_share_tb
   // ==========================================================================
   // Defaults for tests that leave the windows undriven
   // ==========================================================================
-  // The map is the reset map of the interface specification. Undriven, the
-  // set holds one window over all of rank 3, no commit comes and the engine
-  // is idle.
+  // The map is the reset map of the interface specification. With the window
+  // inputs not driven, the set holds one window over all of rank 3, no commit
+  // comes and the engine is idle.
   localparam int unsigned DECODE_LANES = 6;
   localparam int unsigned AXI_COL = 6;
   localparam int unsigned AXI_BG = 13;
@@ -235,13 +235,10 @@ module ow_share_tb
 
   localparam map_t TB_MAP = tb_map();
 
-  // A start from random values may give any value to an undriven port, so
-  // the window inputs are taken only when the port carries this key.
-  localparam logic [31:0] WINDOWS_KEY = 32'h5749_4E44;
-
+  // Tests without windows set windows_driven to 0 and get the defaults
   logic driven;
 
-  assign driven = windows_key === WINDOWS_KEY;
+  assign driven = windows_driven === 1'b1;
 
   // ==========================================================================
   // Interfaces

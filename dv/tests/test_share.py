@@ -696,6 +696,7 @@ class Env:
         dut.cfg_weight_tm.value = weights[0]
         dut.cfg_weight_cpu.value = weights[1]
         dut.cfg_share.value = 32
+        dut.windows_driven.value = 0
         dut.run_start.value = 0
         dut.run_active.value = 0
         dut.soft_reset.value = 0

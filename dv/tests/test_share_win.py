@@ -26,7 +26,6 @@ READ_IDS = 128
 WRITE_IDS = 64
 WINDOWS = 4
 WINDOW_BITS = 37
-WINDOWS_KEY = 0x57494E44
 WAIT_BOUND = 12
 ERR_STRAY = 7
 ERR_OUTSIDE = 8
@@ -569,7 +568,7 @@ class Env:
         cocotb.start_soon(Clock(dut.clk, 3125, unit="ps", period_high=1562).start())
         if windows:
             self.active = list(windows)
-        dut.windows_key.value = WINDOWS_KEY
+        dut.windows_driven.value = 1
         dut.cfg_windows.value = pack_windows(self.active)
         dut.cfg_window_commit.value = 0
         dut.cfg_window_changed.value = 0
