@@ -32,7 +32,7 @@ weakness  Fragment lengths tested             share_fragment_lengths runs INCR b
 weakness  Mutants of the online logic         The mutant table was drawn before the windows, firewall, drain, bucket and fragments were built, so none of its rows lies in that logic. Their faults are covered by the share and top-level tests and the bound checkers only.
 check     Bounded proofs                      The wait bound and response routing of the whole ow_share are proved to 22 and 10 cycles only, at two mission and two BIST IDs, reads of four beats (wait) or one fragment (route), single-beat writes, SHARE zero and no window, so no BIST grant in online mode takes part in them. The firewall proof decodes with one fixed map. The per-ID order at the port merge, the free list at 64 and 128 IDs, the firewall, the drain and the bucket are proved unbounded. The 32-ID free-list task does not decide and is not run.
 target    Layout of ow_fmap                   ``make pnr UNIT=ow_fmap`` leaves 1,067 router DRC violations on M4 beside the pins of its 20 macros, so extraction and the corner timing do not run. After global route the setup slack was +1119.5 ps and the hold slack +5.7 ps. Two attempts were made (a wider macro halo and a lower fill was worse, 3,838 violations).
-target    Hold of ow_share                    ``make pnr UNIT=ow_share`` misses hold at the fast corner by 22.0 ps (total -60,149 ps over 10,309 endpoints) on wide one-gate register copies such as the drain counts loaded from the forward counts, because the flow's hold repair stops at its buffer limit. Setup is met at both corners. Two attempts were made.
+target    Hold of ow_share                    ``make pnr UNIT=ow_share`` misses hold at the fast corner by 23.8 ps (total -57,383 ps over 9,168 endpoints) on short register-to-register paths such as the skid to main register of the port output buffers, because the flow's hold repair stops at its buffer limit. Setup is met at both corners (+658 ps and +936 ps). Two attempts were made, the better one of an earlier RTL missing by 22.0 ps.
 check     Gate-level March run                The March C- run on the synthesized ow_top does not finish on the simulator, which runs the netlist at about 1.5 ns of simulated time a second against the 351 us needed, so ``make gates`` fails at its three-hour time-out. The reset check of the netlist passes.
 check     Equivalence with x                  For ow_issue, ow_fmap, ow_regs, ow_seq and ow_share the reference of the equivalence check holds values that the RTL leaves open (reads past the end of an array), and the proof takes those values as any value.
 check     Layout of changed units             ow_issue and ow_fmap were laid out on an earlier copy of their RTL and have changed since (the idle flag of ow_issue, the register read port of the bitmap in ow_fmap). ``make pnr`` was not run on them again.

@@ -115,7 +115,7 @@ design as it stands in this repository.
 | Worst slack after routing, ow_regs: setup WC/BC, hold WC/BC | at least 0 ps | +961/+1084, +38.1/+7.3 ps | `make pnr UNIT=ow_regs` |
 | Worst slack after routing, ow_addr: setup WC/BC, hold WC/BC | at least 0 ps | +760/+985, +65.8/+8.8 ps | `make pnr UNIT=ow_addr` |
 | Worst slack after routing, ow_seq: setup WC/BC, hold WC/BC | at least 0 ps | +1106/+1153, +67.5/+9.4 ps | `make pnr UNIT=ow_seq` |
-| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +739/+972, +19.4/−22.0 ps | `make pnr UNIT=ow_share` |
+| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +658/+936, +15.0/−23.8 ps | `make pnr UNIT=ow_share` |
 | Router DRC violations, ow_fmap | 0 | 1,067 | `make pnr UNIT=ow_fmap` |
 | Routed netlists proved equal to their RTL | every unit | all seven | `make pnr` |
 | Control outputs known after reset from x, synthesized ow_top | all | all | `make gates` |
