@@ -91,8 +91,7 @@ behind each target are described in `tools/README.rst`. `make pnr` and
 
 ## 4. Measured results
 
-The results below come from the make target named in each row, on the
-design as it stands in this repository.
+The results below come from the make target named in each row.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
