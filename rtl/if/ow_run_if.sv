@@ -10,6 +10,7 @@ interface ow_run_if;
   logic   run_active;       // BIST owns its share of the channel
   logic   halt;             // abort or stop, no new picks, unissued ops dropped
   logic   engine_idle;      // sequencer, address map and issue hold no step or op
+  logic   [WINDOWS-1:0] windows_busy;  // windows whose ops may remain in the engine
 
   // From issue, compare and failure map
   logic   addr_idle;        // no step in the address map stages
@@ -25,6 +26,7 @@ interface ow_run_if;
 
   modport seq(
       output run_start, output run_active, output halt, output engine_idle,
+      output windows_busy,
       input addr_idle, input issue_idle, input cmp_busy, input fmap_busy,
       input mission_drained, input fatal, input fatal_code, input drain_busy
   );
@@ -36,7 +38,7 @@ interface ow_run_if;
   modport fmap(input run_start, output fmap_busy);
 
   modport share(
-      input run_start, input run_active, input engine_idle,
+      input run_start, input run_active, input engine_idle, input windows_busy,
       output mission_drained, output fatal, output fatal_code, output drain_busy
   );
 endinterface

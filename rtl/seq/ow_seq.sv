@@ -213,6 +213,24 @@ module ow_seq
                     (state == RUN_STOPPING && stop_halt);
   assign run.engine_idle = engine_idle;
 
+  // Windows whose ops may remain
+  // The mask of the windows in use is kept after the run ends until the
+  // engine is empty, because a stopped or failed run can still owe
+  // responses to ops of its windows.
+  logic [WINDOWS-1:0] windows_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      windows_busy <= '0;
+    end else if (state inside {RUN_ACTIVE, RUN_STOPPING, RUN_ABORTING}) begin
+      windows_busy <= emit_in_use;
+    end else if (engine_idle) begin
+      windows_busy <= '0;
+    end
+  end
+
+  assign run.windows_busy = windows_busy;
+
   assign ctl.state = state;
   assign ctl.error = error_code;
   assign ctl.error_index = error_index;
