@@ -512,8 +512,8 @@ set is active. Shadow writes
 after the commit never reach it. A further commit while a set is pending
 replaces the pending set, and a commit written in the cycle in which a
 pending set is taken for activation becomes the next pending set. A pending
-set can wait until the end of a run, because a held window is released only
-when the BIST is idle (rule 2).
+set waits only while a window that it changes is held, which lasts as long as
+BIST ops of that window remain (rule 2).
 
 A window *w* changes when the set becomes active if it was valid in the old
 active set and its valid bit, rank, first row or last row differs in the new
@@ -531,12 +531,19 @@ same clock edge as the new set.
    issues nothing into a new window while it drains: the sequencer starts no
    element or hammer while a drain is in progress. A drain that starts during
    a run leaves STATE at running.
-2. **Hold.** The old version of a changed window is held closed until no
-   BIST request is outstanding and the BIST engine holds no op waiting to
-   issue, whatever STATE is. A BIST request is outstanding from the cycle in
-   which the engine presents it until its response has returned. A held
-   window refuses mission requests and admits BIST requests like an active
-   window. WINDOW_STATUS[7:4] shows the held windows.
+2. **Hold.** The old version of a changed window is held closed while BIST
+   ops of that window remain, whatever STATE is. An op belongs to the
+   windows that hold the whole range of its element or hammer when it
+   starts, which are the windows in use of rule 3. A window's ops remain
+   from that start until the window is no longer in use and every op of it
+   has left the engine with its response returned. A window stays in use
+   after the run has ended (done, aborted, stopped or fatal) until every op
+   of the run has its response. After a soft reset every held window stays
+   held until STATUS.SRST_BUSY clears. Each window is released on its own,
+   in the first cycle in which no op of it remains, so a changed window that
+   is not in use is held for exactly one cycle. A held window refuses
+   mission requests and admits BIST requests like an active window.
+   WINDOW_STATUS[7:4] shows the held windows.
 3. **Window change.** A window is in use from the start of an element or
    hammer whose range lies in it until the next fenced pass boundary, ABORT
    or the end of the run. If a window in use changes while STATE is running
@@ -859,9 +866,13 @@ from any source. In a cycle with no data beat on either channel it gains one
 whole token instead, but only when no mission fragment waits. A fragment
 waits when it is at the head of its port and takes part in arbitration, or
 is held only by the controller side (the controller stage or the write-order
-queue full). A fragment held by its own port (no W beat yet, its ID at the
-outstanding limit, or its local responder full) does not wait. A BIST grant
-needs a whole token. When the bucket holds less than two tokens and the BIST
+queue full, or its ID at the outstanding limit, because the controller still
+owes responses of that ID). A fragment held by its own port (no W beat yet,
+or its local responder full) does not wait. A BIST grant
+needs a whole token. The BIST can be granted on one channel in consecutive
+cycles while tokens last, so with no mission traffic and SHARE 255 a
+read-only or a write-only element is accepted at about one burst a cycle.
+When the bucket holds less than two tokens and the BIST
 has a read request that may be granted, its write request does not take part
 in AW arbitration in that cycle, so AW grants a waiting mission fragment
 instead. The bucket is
