@@ -274,17 +274,30 @@ the controller stage is drained as well. A drain count decrements on each contro
 of its ID, and because responses of one ID return in order, the first
 completions are exactly the fragments forwarded before the commit. This drains
 a superset of the fragments to the window, since forwarded addresses are not
-kept. A held slot is released when no BIST ID is outstanding, no BIST request is
-presented to ow_share and the engine is idle. BIST requests wait in ow_issue
-until their grant, so a request is never out of sight of this test.
+kept. Each held slot is released on its own, when the sequencer no longer
+marks its window busy and no soft reset is in progress, or when the whole
+BIST is idle as before. The sequencer's busy mask is the mask of the windows
+in use, kept after the run ends until the engine is empty. Every op belongs to
+a window of that mask from its element's start until its response, because a
+fenced start that leaves a window waits for the engine to drain. ow_issue
+holds the ID of an op from its pick until its response, so an op in the BIST
+stage of ow_share or at the controller still keeps the engine busy. After a
+soft reset ow_issue has forgotten its IDs, so every hold waits until no BIST
+ID is outstanding at the controller.
 
 The firewall decodes rank and row of each mission head through the map in
 every cycle and compares them with the closed windows of the grant cycle, so
 a map change is seen by heads that were loaded before it.
-The BIST check compares each BIST request with the active windows that are
-not draining and the held windows. The allowed set only gains members at a
-commit and loses a held window only when the BIST has nothing in flight, so a
-BIST check made one cycle ahead of the grant stays valid at the grant.
+BIST requests enter a two-slot stage in ow_share. The address at the stage
+input is decoded and compared with the four active windows and the four held
+slots, and the eight hits are stored with the request. The stage head is
+decided in every cycle against the valid, draining and held masks of that
+cycle, so one channel can be granted in consecutive cycles. Slot contents
+change only on the activation edge, where the stored hits are remapped: the
+hit of a changed window moves to its held slot, and the hits of changed and
+new windows are cleared. A request in the stage belongs to a busy window,
+which stays in the BIST set until the request has its response, so a held
+slot released meanwhile never turns an allowed request into an outside one.
 
 ow_seq keeps a mask of the windows in use, set when an element or hammer
 whose range lies in a window starts, and cleared at a fenced pass boundary
