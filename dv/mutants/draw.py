@@ -111,10 +111,12 @@ OPERATORS = {
 # Candidates
 # -----------------------------------------------------------------------------
 
-def candidates():
+def candidates(files=None):
     found = []
     for unit in UNITS:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            if files and str(path.relative_to(ROOT)) not in files:
+                continue
             lines = path.read_text().splitlines()
             for number, line in enumerate(lines, 1):
                 code = line.split("//", 1)[0].rstrip()
@@ -163,7 +165,13 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to draw, half in control logic")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
+    parser.add_argument("--files", nargs="+", metavar="PATH",
+                        help="draw only from these RTL files, given from the repository root")
     arguments = parser.parse_args()
+    if arguments.files:
+        missing = [path for path in arguments.files if not (ROOT / path).is_file()]
+        if missing:
+            sys.exit(f"no such RTL file: {' '.join(missing)}")
 
     rows = []
     if arguments.table.exists():
@@ -172,7 +180,7 @@ def main():
                 rows.append(dict(zip(COLUMNS, line.split("\t"))))
     taken = {(row["file"], int(row["line"])) for row in rows}
 
-    pool = [entry for entry in candidates() if (entry[0], entry[1]) not in taken]
+    pool = [entry for entry in candidates(arguments.files) if (entry[0], entry[1]) not in taken]
     drawn = []
     for kind, count in (("control", arguments.count // 2), ("data", arguments.count - arguments.count // 2)):
         keys = [f"{path}:{number}" for path, number, entry_kind, _, _ in pool if entry_kind == kind]
