@@ -475,8 +475,11 @@ aborted. ABORT while not busy has no effect.
 7.3 Fatal errors
 ----------------
 
-A response with an unused source or an ID that is not outstanding, or a BIST
-request outside the closed windows, is a fatal error. The BIST stops at once
+A response with an unused source or an ID that is not outstanding at the
+controller, or a BIST request outside the closed windows, is a fatal error. A
+BIST ID is outstanding at the controller from the grant of its request until
+its response, so a response to a request that is still waiting for its grant
+is stray. The BIST stops at once
 without waiting for responses, STATE becomes fatal and IRQ FATAL is raised.
 Only a soft reset or a block reset leaves the fatal state. A stray response is
 dropped and counted in STRAY_COUNT, once for every beat of a stray R burst,
@@ -796,8 +799,8 @@ requests of different ports, or of different IDs, is free.
 AR and AW each have an arbiter between the BIST and the two mission ports.
 The mission ports share each arbiter by weighted round robin, a port taking
 up to its PORT_WEIGHT grants in a row while the other port waits. While a
-mission request waits on a channel the BIST is never granted twice in a row
-on that channel. A mission write takes part in AW arbitration once its first
+mission request takes part in arbitration on a channel the BIST is never
+granted twice in a row on that channel. A mission write takes part in AW arbitration once its first
 W beat is at the port.
 
 A mission fragment at the head of its port is granted within 12 cycles,
@@ -832,7 +835,7 @@ locked bursts and INCR bursts of one or two beats are sent whole as one
 fragment.
 
 Two beats is the largest fragment that lets a BIST element of one channel
-reach its share. While a mission fragment waits, the BIST takes at most one
+reach its share. While a mission fragment takes part in arbitration, the BIST takes at most one
 grant per mission grant on that channel, so with four-beat fragments and the
 mission beats split evenly between reads and writes a write-only element
 would be held to 1/9 of the beats.
@@ -863,12 +866,14 @@ from a bucket. The bucket has eight fraction bits and holds at most eight
 tokens. In every cycle it gains SHARE/256 of a token for each data beat that
 the controller accepts on W and for each data beat that it returns on R,
 from any source. In a cycle with no data beat on either channel it gains one
-whole token instead, but only when no mission fragment waits. A fragment
-waits when it is at the head of its port and takes part in arbitration, or
-is held only by the controller side (the controller stage or the write-order
-queue full, or its ID at the outstanding limit, because the controller still
-owes responses of that ID). A fragment held by its own port (no W beat yet,
-or its local responder full) does not wait. A BIST grant
+whole token instead, but only when no mission fragment holds back the refill.
+A fragment at the head of its port holds back the refill when it takes part
+in arbitration, or when it is held only by the controller side: the
+controller stage or the write-order queue full, or its ID at the outstanding
+limit while its port's response output on that channel holds no response
+that the initiator has not taken. A fragment held by its own port (no W beat
+yet, its local responder full, or its ID at the limit while the initiator
+leaves a response of that channel untaken) does not hold back the refill. A BIST grant
 needs a whole token. The BIST can be granted on one channel in consecutive
 cycles while tokens last, so with no mission traffic and SHARE 255 a
 read-only or a write-only element is accepted at about one burst a cycle.
@@ -886,4 +891,4 @@ reads and writes keeps the steps of one row in order (section 10.1), so walked
 with the column or the row fastest over a small window it can have too few
 requests ready to take its share. Walked with the bank group fastest it has
 16 row keys in flight. A mission fragment still never sees two BIST grants in a row on its
-channel while it waits.
+channel while it takes part in arbitration.
