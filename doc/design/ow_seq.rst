@@ -38,8 +38,9 @@ rst_n      logic               BIST reset (block reset or soft reset)
 cfg        ow_cfg_if.unit      mode, DIAG index, geometry, ranges, windows
 prog       ow_prog_if.seq      program store read, one cycle latency
 ctl        ow_seq_ctl_if.seq   START and ABORT in, state, error and events out
-run        ow_run_if.seq       run start, active, halt and engine idle out,
-                               idle flags, drain and fatal in
+run        ow_run_if.seq       run start, active, halt, engine idle and
+                               windows busy out, idle flags, drain and fatal
+                               in
 step       ow_step_if.source   steps to the address map
 =========  ==================  ===============================================
 
@@ -278,6 +279,21 @@ once, so a run inside one window keeps its rate. The mask is cleared at
 START and in every state other than ACTIVE, STOPPING and ABORTING, which is
 the end of the run and the end of an abort.
 
+The mask is driven to the share unit as ``run.windows_busy``, which tells
+it which old window versions are still needed. It is a register that follows
+the mask from the cycle after each start while the state is ACTIVE, STOPPING
+or ABORTING. When the run leaves these states the emit side clears its own
+mask, but ``run.windows_busy`` keeps its value until ``engine_idle`` is high
+and is cleared in the next cycle. A run that ends in DONE, ABORTED or
+PROG_ERROR is drained already, so the bits fall one cycle after the end. In
+FATAL, ops and IDs can remain, and the bits stay until they are gone or a
+reset clears them. A bit therefore falls only in the cycle after
+``engine_idle`` was high, either at a fenced start that leaves the window or
+after the run, so every op in the sequencer, the address map, issue and the
+share unit's BIST stage, and every response still owed, belongs to a window
+in the mask. The window-change stop below uses the combinational mask, not
+this register.
+
 In ACTIVE a ``cfg.window_commit`` pulse whose ``cfg.window_changed`` meets
 the mask stops the run (section 3.1). The mask used here includes the
 windows of an element or hammer that starts in the cycle of the pulse,
@@ -373,6 +389,14 @@ diagnostic_windows             repeats fenced only with a write, a change of
                                another window ignored, ERROR 9 at DIAG
 drain_sees_address_map         STOPPING held while a step sits in the address
                                map buffer and issue is idle
+windows_busy_marks             ``windows_busy`` set from the cycle after each
+                               start, widened by unfenced elements, replaced
+                               at a fenced start, held in STOPPING while issue
+                               is busy, cleared after DONE
+windows_busy_kept_to_idle      ``windows_busy`` kept after ABORT, a
+                               window-change stop and a fatal error until the
+                               engine is empty, cleared by a reset in FATAL
+                               and in mid-element
 =============================  =================================================
 
 The step comparison covers the ops up to ``op_count``. The specification
@@ -382,8 +406,10 @@ not by the model comparison.
 
 The bound of drain_follows_issue comes from section 3.2 and not from the
 specification, which gives no drain latency. The same-cycle rule of
-window_change_same_cycle, the recheck of window_recheck_before_start and the
-release of windows in use at a drained fenced start are rules of this design.
+window_change_same_cycle, the recheck of window_recheck_before_start, the
+release of windows in use at a drained fenced start and the timing of
+``windows_busy`` are rules of this design. The expected masks of the
+windows_busy tests are computed in the test from the windows and ranges.
 The ow_addr tests in ``dv/tests/test_addr.py`` include idle_flag, which
 compares ``addr_idle`` with a count of the steps held under backpressure.
 
@@ -426,6 +452,14 @@ a_window_stop        a commit that changes a window in use in ACTIVE leads
 a_window_stop_halts  ``halt`` throughout STOPPING after a window change
 a_in_use_released    no window in use after the run
 a_in_use_marked      a started pass marks its ``hits``
+a_busy_step          online and diagnostic, the ``hits`` of the pass of a
+                     step are busy in the cycle after the step leaves
+a_busy_in_run        ``windows_busy`` equals the registered mask while the
+                     run stays in ACTIVE, STOPPING or ABORTING
+a_busy_rise          a bit rises only in the cycle after such a state
+a_busy_fall          a bit falls only in the cycle after ``engine_idle``
+a_busy_cleared       after the run, ``engine_idle`` clears every bit in the
+                     next cycle
 ===================  ======================================================
 
 The bound checker ``ow_addr_chk`` also holds a_idle_after_take,

@@ -46,6 +46,7 @@ module ow_seq_tb
     output logic                               engine_idle,
     output logic                               addr_idle,
     output logic [                WINDOWS-1:0] in_use,
+    output logic [                WINDOWS-1:0] windows_busy,
     // Steps after the address map
     output logic                               step_valid,
     input  logic                               step_ready,
@@ -135,6 +136,7 @@ module ow_seq_tb
   assign engine_idle         = run.engine_idle;
   assign addr_idle           = run.addr_idle;
   assign in_use              = u_seq.u_emit.in_use_q;
+  assign windows_busy        = run.windows_busy;
 
   // ==========================================================================
   // Steps

@@ -85,6 +85,7 @@ class Bench:
         self.busy_after_step = 0
         self.hold_busy = 0
         self.flight = None
+        self.trace = []
 
     async def start_clock(self):
         cocotb.start_soon(Clock(self.dut.clk, 3200, unit="ps").start())
@@ -141,6 +142,13 @@ class Bench:
             self.cycle += 1
             valid = int(dut.step_valid.value)
             self.states.append(int(dut.state.value))
+            self.trace.append({
+                "state": self.states[-1],
+                "busy": int(dut.windows_busy.value),
+                "engine_idle": int(dut.engine_idle.value),
+                "sent": valid and ready,
+                "element": int(dut.step_element.value),
+            })
             if valid and ready:
                 self.steps.append(self.sample_step())
                 self.step_cycles.append(self.cycle)
@@ -1126,3 +1134,208 @@ async def window_added_before_start(dut):
         expected = wm.run_program(program, final)
         assert (expected.error == ERR_WINDOW) != commit_window
         bench.check_outcome(state, expected, "added %s" % commit_window)
+
+
+# ============================================================================
+# Windows busy
+# ============================================================================
+STEPS_BEFORE_STOP = 12
+HOLD_CYCLES = 30
+
+
+def holding_windows(windows, first, last):
+    """Mask of the windows that hold the rank and the rows of a range."""
+    mask = 0
+    for index, (valid, rank, row_first, row_last) in enumerate(windows):
+        if (valid and first["rank"] == rank and last["rank"] == rank and
+                row_first <= first["row"] and last["row"] <= row_last):
+            mask |= 1 << index
+    return mask
+
+
+def busy_per_element(elements, cfg):
+    """Busy mask while each element of a straight program runs, from
+    (index, range, writes) triples: the windows of every element since the
+    last fenced one, which starts the mask afresh."""
+    expected = {}
+    mask = 0
+    previous_write = False
+    for index, range_sel, writes in elements:
+        hits = holding_windows(cfg.windows, *cfg.ranges[range_sel])
+        mask = hits if writes or previous_write else mask | hits
+        expected[index] = mask
+        previous_write = writes
+    return expected
+
+
+def check_busy_trace(trace, expected, label):
+    """Every step finds the windows of its element busy in its own cycle and
+    the next, and the mask is held from the end of the run until the engine
+    is empty and cleared in the cycle after that."""
+    for number, entry in enumerate(trace):
+        if not entry["sent"]:
+            continue
+        want = expected[entry["element"]]
+        assert entry["busy"] == want, "%s: step of element %d with busy %x, expected %x" % (
+            label, entry["element"], entry["busy"], want)
+        following = trace[number + 1]["busy"]
+        assert following & want == want, "%s: busy %x after a step of element %d" % (
+            label, following, entry["element"])
+    running = next(number for number, entry in enumerate(trace)
+                   if entry["state"] not in FINAL_STATES)
+    final = next(number for number in range(running, len(trace))
+                 if trace[number]["state"] in FINAL_STATES)
+    empty = next((number for number in range(final, len(trace))
+                  if trace[number]["engine_idle"]), None)
+    assert empty is not None, "%s: engine never empty after the run" % label
+    kept = trace[final]["busy"]
+    assert kept != 0, "%s: busy cleared at the end of the run" % label
+    for number in range(final, empty + 1):
+        assert trace[number]["busy"] == kept, \
+            "%s: busy changed %d cycles after the run ended with the engine busy" % (
+                label, number - final)
+    assert empty + 1 < len(trace), "%s: trace ends with the engine just empty" % label
+    assert all(entry["busy"] == 0 for entry in trace[empty + 1:]), \
+        "%s: busy kept after the engine was empty" % label
+
+
+async def hold_and_check(bench, state, mask, label):
+    """Issue is held busy: the run stays in its state and keeps its mask."""
+    for _ in range(HOLD_CYCLES):
+        await FallingEdge(bench.dut.clk)
+        assert int(bench.dut.state.value) == state, "%s: state %d" % (
+            label, int(bench.dut.state.value))
+        assert int(bench.dut.windows_busy.value) == mask, "%s: busy %x, expected %x" % (
+            label, int(bench.dut.windows_busy.value), mask)
+
+
+ONLINE_WINDOWS = [(1, 0, 0, 100), (1, 1, 0, 100), (1, 0, 0, 200), NO_WINDOW]
+RANGE_LOW = span(col=(0, 7), row=(10, 10))
+RANGE_RANK1 = span(col=(0, 3), row=(50, 50), rank=(1, 1))
+RANGE_WIDE = span(col=(0, 127), row=(10, 11))
+
+
+@cocotb.test()
+async def windows_busy_marks(dut):
+    """windows_busy takes the windows of each element from its start, adds
+    those of unfenced elements, is replaced at a fenced start, is held
+    through STOPPING while issue is busy and cleared once the engine is
+    empty after DONE."""
+    bench = await bench_up(dut, 118, ready_chance=0.6)
+    cfg = small_config([RANGE_LOW, RANGE_RANK1], wm.MODE_ONLINE, ONLINE_WINDOWS)
+    dut.windows.value = pack_windows(ONLINE_WINDOWS)
+    program = [wm.element(0, [(0, 0)]), wm.element(1, [(0, 0)]),
+               wm.element(0, [(1, 0)]), wm.end()]
+    expected = busy_per_element([(0, 0, False), (1, 1, False), (2, 0, True)], cfg)
+    assert expected == {0: 0b0101, 1: 0b0111, 2: 0b0101}
+    await bench.load(program, cfg)
+    assert int(dut.windows_busy.value) == 0
+    bench.trace = []
+    await bench.pulse("cmd_start")
+    while not bench.steps or bench.steps[-1]["element"] != 2:
+        await FallingEdge(dut.clk)
+    bench.hold_busy = 1
+    await wait_state(bench, ST_STOPPING, limit=400)
+    await hold_and_check(bench, ST_STOPPING, expected[2], "stopping")
+    bench.hold_busy = 0
+    state = await bench.wait_final()
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    bench.check_outcome(state, wm.run_program(program, cfg), "marks")
+    first = next(number for number, entry in enumerate(bench.trace) if entry["sent"])
+    assert all(entry["busy"] == 0 for entry in bench.trace[:first - 1]), \
+        "busy before the first element started"
+    check_busy_trace(bench.trace, expected, "marks")
+
+
+@cocotb.test()
+async def windows_busy_kept_to_idle(dut):
+    """After ABORT, a window-change stop and a fatal error, windows_busy is
+    kept until the engine is empty and cleared in the next cycle, also when
+    the emit side has already released its mask. A reset clears it at
+    once."""
+    bench = await bench_up(dut, 119, ready_chance=0.5)
+    cfg = small_config([RANGE_WIDE], wm.MODE_ONLINE, ONLINE_WINDOWS)
+    program = [wm.element(0, [(1, 0)]), wm.end()]
+    expected = busy_per_element([(0, 0, True)], cfg)
+    mask = expected[0]
+    narrowed = [(1, 0, 0, 100), (1, 1, 0, 100), (1, 0, 0, 150), NO_WINDOW]
+
+    for label in ("abort", "window change", "fatal"):
+        bench.steps = []
+        bench.events = []
+        bench.ready_chance = 0.5
+        await FallingEdge(dut.clk)
+        dut.windows.value = pack_windows(ONLINE_WINDOWS)
+        await bench.load(program, cfg)
+        bench.trace = []
+        await bench.pulse("cmd_start")
+        while len(bench.steps) < STEPS_BEFORE_STOP:
+            await FallingEdge(dut.clk)
+        bench.hold_busy = 1
+        if label == "abort":
+            await bench.pulse("cmd_abort")
+            await hold_and_check(bench, ST_ABORTING, mask, label)
+            final = ST_ABORTED
+        elif label == "window change":
+            await commit(bench, narrowed, 0b0100, 0b0100)
+            await hold_and_check(bench, ST_STOPPING, mask, label)
+            assert int(dut.error.value) == ERR_WINDOW_CHANGE
+            final = ST_PROG_ERROR
+        else:
+            # A step left in the step register keeps the engine busy too
+            bench.ready_chance = 0.0
+            dut.fatal_code.value = 7
+            await bench.pulse("fatal")
+            await hold_and_check(bench, ST_FATAL, mask, label)
+            assert int(dut.in_use.value) == 0, "emit side kept its mask in FATAL"
+            assert int(dut.step_valid.value) == 1
+            bench.ready_chance = 1.0
+            final = ST_FATAL
+        bench.hold_busy = 0
+        for _ in range(200):
+            await FallingEdge(dut.clk)
+            if int(dut.windows_busy.value) == 0:
+                break
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        assert int(dut.state.value) == final, "%s: state %d" % (label, int(dut.state.value))
+        check_busy_trace(bench.trace, expected, label)
+
+    # Reset in FATAL with the mask kept, then in mid-element
+    for label in ("reset in fatal", "reset mid-element"):
+        await pulse_reset(dut)
+        await FallingEdge(dut.clk)
+        dut.windows.value = pack_windows(ONLINE_WINDOWS)
+        await bench.load(program, cfg)
+        bench.steps = []
+        await bench.pulse("cmd_start")
+        while len(bench.steps) < STEPS_BEFORE_STOP:
+            await FallingEdge(dut.clk)
+        bench.hold_busy = 1
+        if label == "reset in fatal":
+            bench.ready_chance = 0.0
+            dut.fatal_code.value = 7
+            await bench.pulse("fatal")
+            await FallingEdge(dut.clk)
+            assert int(dut.state.value) == ST_FATAL
+        assert int(dut.windows_busy.value) == mask, "%s: busy %x" % (
+            label, int(dut.windows_busy.value))
+        dut.rst_n.value = 0
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.windows_busy.value) == 0, "%s: busy kept through reset" % label
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        bench.hold_busy = 0
+        bench.ready_chance = 1.0
+        for _ in range(HOLD_CYCLES):
+            await FallingEdge(dut.clk)
+            assert int(dut.windows_busy.value) == 0, "%s: busy after reset" % label
+
+
+async def pulse_reset(dut):
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1

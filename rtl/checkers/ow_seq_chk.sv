@@ -39,7 +39,8 @@ module ow_seq_chk
     input logic       [   WINDOWS-1:0] window_changed,
     input logic       [   WINDOWS-1:0] window_new,
     input logic       [   WINDOWS-1:0] in_use,
-    input logic       [   WINDOWS-1:0] in_use_held
+    input logic       [   WINDOWS-1:0] in_use_held,
+    input logic       [   WINDOWS-1:0] windows_busy
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -431,6 +432,54 @@ module ow_seq_chk
       pass_mark |-> (in_use & pass.hits) == pass.hits)
   else $error("started pass did not mark its windows");
 
+  // ==========================================================================
+  // Windows busy
+  // ==========================================================================
+  // The share unit releases an old window version once its bit is low, so
+  // every step must find the windows of its pass in the mask in the cycle
+  // after it leaves, and a bit may fall only after a cycle with the engine
+  // empty. The values of the cycle before are stale after a reset, which
+  // disable iff no longer sees at that edge, so those checks leave it out.
+  logic               sent_before;
+  logic [WINDOWS-1:0] sent_hits;
+  logic [WINDOWS-1:0] windows_busy_before;
+  logic               engine_idle_before;
+  logic               run_ended;
+
+  assign run_ended = state inside {RUN_IDLE, RUN_DONE, RUN_ABORTED, RUN_PROG_ERROR, RUN_FATAL};
+
+  always_ff @(posedge clk) begin
+    sent_before         <= step_valid && step_ready && taken_valid && mode != MODE_OFFLINE;
+    sent_hits           <= taken.hits;
+    windows_busy_before <= windows_busy;
+    engine_idle_before  <= engine_idle;
+  end
+
+  a_busy_step :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      sent_before && !reset_before |-> (sent_hits & ~windows_busy) == '0)
+  else $error("step left with a window of its pass not busy");
+
+  a_busy_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      run_state && !final_before |-> windows_busy == in_use_held)
+  else $error("windows busy differ from the windows in use during a run");
+
+  a_busy_rise :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      (windows_busy & ~windows_busy_before) != '0 && !reset_before |-> !final_before)
+  else $error("window marked busy outside a run");
+
+  a_busy_fall :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      (windows_busy_before & ~windows_busy) != '0 && !reset_before |-> engine_idle_before)
+  else $error("busy window released with the engine not empty");
+
+  a_busy_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      run_ended && engine_idle |=> windows_busy == '0)
+  else $error("windows busy kept after the run with the engine empty");
+
   // The registers lock these while the BIST is busy. A reset returns them to
   // their reset values, so the cycle after it is left out.
   logic                       busy_before;
@@ -490,5 +539,6 @@ bind ow_seq ow_seq_chk u_seq_chk (
     .window_changed(cfg.window_changed),
     .window_new    (cfg.window_new),
     .in_use        (emit_in_use),
-    .in_use_held   (u_emit.in_use_q)
+    .in_use_held   (u_emit.in_use_q),
+    .windows_busy  (run.windows_busy)
 );
