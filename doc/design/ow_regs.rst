@@ -14,7 +14,7 @@ ow_regs is the APB slave of the block. It holds the configuration, the
 into command pulses, builds STATUS and IRQ_STATUS from the other units and
 forwards reads in the failure map's address set to ow_fmap. It runs on the
 block reset ``rst_n`` and drives the BIST reset ``bist_rst_n`` of the units
-that a soft reset returns to reset. The unit is split into three modules,
+that a soft reset returns to reset. The unit is split into four modules,
 listed in the table below.
 
 ===================  ========================================================
@@ -22,6 +22,9 @@ Module               Contents
 ===================  ========================================================
 ow_regs              APB slave, register state, commands, status, interrupt
 ow_regs_map_check    map check of the address map, one register stage
+ow_regs_win          shadow, pending and active window sets, commit and
+                     announce pulse, WINDOW_STATUS, MAP lock and the map
+                     check of a commit
 ow_regs_prog         program store, 64 × 64 bits in flops
 ===================  ========================================================
 
@@ -181,9 +184,12 @@ The APB read port is combinational into the setup-phase decode register. The
 sequencer's read port registers the word addressed by ``prog.rd_addr``, and
 the word appears one cycle later.
 
-The windows are kept in three sets of four: the shadow set, written and read
-back over APB, the pending set and the active set, which is driven on
-``cfg.windows``. Window registers are not locked while the BIST is busy.
+The windows are kept in three sets of four in ``ow_regs_win``: the shadow
+set, written and read back over APB, the pending set and the active set,
+which is driven on ``cfg.windows``. ``ow_regs`` decodes the address and
+passes the write strobe, the window index and field and the write data, and
+takes back the read word of the addressed shadow register. Window registers
+are not locked while the BIST is busy.
 
 A WINDOW_COMMIT write copies the shadow set into the pending set at the edge
 that ends its access phase, so later shadow writes never reach it, and a

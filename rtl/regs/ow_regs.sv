@@ -114,10 +114,6 @@ module ow_regs
   localparam logic [1:0] RANGE_COL = 2'd2;
   localparam logic [1:0] RANGE_BANK = 2'd3;
 
-  localparam logic [1:0] WINDOW_CTRL = 2'd0;
-  localparam logic [1:0] WINDOW_FIRST = 2'd1;
-  localparam logic [1:0] WINDOW_LAST = 2'd2;
-
   assign range_hit = in_words(paddr, REG_RANGE_BASE, REG_RANGE_BASE + 16'h3C);
   assign range_index = paddr[5:4];
   assign range_field = paddr[3:2];
@@ -168,18 +164,8 @@ module ow_regs
   logic      [THRESHOLD_W-1:0] col_threshold_q;
   logic      [      ROW_W-1:0] bitmap_row_q;
   logic      [     RANK_W-1:0] bitmap_rank_q;
-  window_t   [    WINDOWS-1:0] windows_shadow_q;
-  window_t   [    WINDOWS-1:0] windows_pending_q;
-  window_t   [    WINDOWS-1:0] windows_active_q;
-  logic                        pending_q;
-  logic                        window_commit_q;
-  logic      [    WINDOWS-1:0] window_changed_q;
-  logic      [    WINDOWS-1:0] window_new_q;
   logic                        map_error_q;
   logic      [ AXI_ADDR_W-1:0] violation_addr_q;
-  logic      [    WINDOWS-1:0] active_valid;
-  logic      [    WINDOWS-1:0] pending_valid;
-  logic                        shadow_valid;
 
   // Command pulses
   logic                        start_q;
@@ -189,6 +175,15 @@ module ow_regs
 
   logic                        map_ok;
   logic      [           31:0] prog_apb_data;
+
+  // Window sets
+  window_t   [    WINDOWS-1:0] windows_active;
+  logic                        window_commit;
+  logic      [    WINDOWS-1:0] window_changed;
+  logic      [    WINDOWS-1:0] window_new;
+  logic                        commit_map_error;
+  logic      [           31:0] window_word;
+  logic      [           31:0] window_status_word;
 
   // ==========================================================================
   // Busy guards
@@ -349,7 +344,6 @@ module ow_regs
   logic classify_blocked;
   logic map_blocked;
   logic mode_blocked;
-  logic commit_map_error;
   logic write_error;
   logic write_fire;
 
@@ -357,9 +351,7 @@ module ow_regs
   assign start_blocked = run_busy || reset_busy || seq_ctl.state == RUN_FATAL ||
                          (mode_q != MODE_OFFLINE && share_q == '0);
   assign classify_blocked = run_busy || fmap_ctl.classify_busy || classify_q;
-  assign map_blocked = |active_valid || |pending_valid || |share_ctl.windows_closed;
   assign mode_blocked = reset_busy || share_ctl.bist_outstanding;
-  assign commit_map_error = shadow_valid && !map_ok;
   assign write_error = write_refused_q || (locked_q && run_busy) ||
                        (start_write_q && start_blocked) || (map_write_q && map_blocked) ||
                        (mode_write_q && mode_blocked) || (commit_write_q && commit_map_error) ||
@@ -383,10 +375,8 @@ module ow_regs
   // Read mux
   // ==========================================================================
   logic   [          31:0] status_word;
-  logic   [          31:0] window_status_word;
   logic   [          31:0] range_word;
   logic   [          31:0] map_word;
-  logic   [          31:0] window_word;
   error_e                  status_error;
   logic   [PROG_IDX_W-1:0] status_index;
 
@@ -409,23 +399,6 @@ module ow_regs
     status_word[21:16] = status_index;
     status_word[22]    = share_ctl.drain_busy;
     status_word[23]    = fmap_ctl.classify_busy;
-  end
-
-  always_comb begin
-    for (int index = 0; index < WINDOWS; index++) begin
-      active_valid[index]  = windows_active_q[index].valid;
-      pending_valid[index] = (pending_q || window_commit_q) && windows_pending_q[index].valid;
-    end
-    shadow_valid = 1'b0;
-    for (int index = 0; index < WINDOWS; index++) begin
-      shadow_valid = shadow_valid || windows_shadow_q[index].valid;
-    end
-    window_status_word      = '0;
-    window_status_word[3:0] = active_valid;
-    window_status_word[7:4] = share_ctl.windows_closed;
-    window_status_word[8]   = share_ctl.drain_busy;
-    // A set in its announce cycle still reads as pending
-    window_status_word[9]   = pending_q || window_commit_q;
   end
 
   always_comb begin
@@ -456,19 +429,6 @@ module ow_regs
         map_word[8*lane+:MAP_SEL_W] = map_q[4*map_index+lane];
       end
     end
-  end
-
-  always_comb begin
-    window_word = '0;
-    unique case (window_field)
-      WINDOW_CTRL: begin
-        window_word[0]   = windows_shadow_q[window_index].valid;
-        window_word[5:4] = windows_shadow_q[window_index].rank;
-      end
-      WINDOW_FIRST: window_word[16:0] = windows_shadow_q[window_index].row_first;
-      WINDOW_LAST:  window_word[16:0] = windows_shadow_q[window_index].row_last;
-      default:      window_word = '0;
-    endcase
   end
 
   always_comb begin
@@ -557,7 +517,6 @@ module ow_regs
       col_threshold_q  <= '0;
       bitmap_row_q     <= '0;
       bitmap_rank_q    <= '0;
-      windows_shadow_q <= '0;
     end else if (write_fire) begin
       if (range_hit) begin
         unique case (range_field)
@@ -582,15 +541,6 @@ module ow_regs
             map_q[4*map_index+lane] <= pwdata[8*lane+:MAP_SEL_W];
           end
         end
-      end else if (window_hit) begin
-        unique case (window_field)
-          WINDOW_CTRL: begin
-            windows_shadow_q[window_index].valid <= pwdata[0];
-            windows_shadow_q[window_index].rank  <= pwdata[5:4];
-          end
-          WINDOW_FIRST: windows_shadow_q[window_index].row_first <= pwdata[16:0];
-          default:      windows_shadow_q[window_index].row_last <= pwdata[16:0];
-        endcase
       end else begin
         unique case (paddr)
           REG_MODE:       mode_q <= mode_e'(pwdata[1:0]);
@@ -630,101 +580,28 @@ module ow_regs
   end
 
   // ==========================================================================
-  // Window commit
+  // Window sets
   // ==========================================================================
-  // Window w changes when it was valid and any field differs, and is new when
-  // it becomes valid or changes
-  function automatic logic window_differs(input window_t old_window, input window_t new_window);
-    return old_window.valid != new_window.valid || old_window.rank != new_window.rank ||
-        old_window.row_first != new_window.row_first || old_window.row_last != new_window.row_last;
-  endfunction
-
-  logic [WINDOWS-1:0] shadow_changed;
-  logic [WINDOWS-1:0] shadow_new;
-  logic [WINDOWS-1:0] pending_changed;
-  logic [WINDOWS-1:0] pending_new;
-
-  always_comb begin
-    for (int w = 0; w < WINDOWS; w++) begin
-      shadow_changed[w] = windows_active_q[w].valid &&
-          window_differs(windows_active_q[w], windows_shadow_q[w]);
-      shadow_new[w] = windows_shadow_q[w].valid &&
-          (!windows_active_q[w].valid || shadow_changed[w]);
-      pending_changed[w] = windows_active_q[w].valid &&
-          window_differs(windows_active_q[w], windows_pending_q[w]);
-      pending_new[w] = windows_pending_q[w].valid &&
-          (!windows_active_q[w].valid || pending_changed[w]);
-    end
-  end
-
-  // A set is taken in the first cycle with no drain and no hold on a window
-  // it changes. The pulse announces it in the next cycle, and the active set
-  // is loaded on the edge after the pulse, together with the holds and
-  // drains of the share unit. No set is taken in the cycle of a pulse,
-  // because those holds and drains show only from the next cycle.
-  logic commit_write;
-  logic shadow_free;
-  logic pending_free;
-  logic activate_shadow;
-  logic activate_pending;
-
-  assign commit_write = write_fire && paddr == REG_WINDOW_COMMIT;
-  assign shadow_free = !share_ctl.drain_busy && !window_commit_q &&
-                       (shadow_changed & share_ctl.windows_closed) == '0;
-  assign pending_free = pending_q && !share_ctl.drain_busy && !window_commit_q &&
-                        (pending_changed & share_ctl.windows_closed) == '0;
-  assign activate_shadow = commit_write && shadow_free;
-  assign activate_pending = !commit_write && pending_free;
-
-  // Pending set, replaced by a later commit. It also holds the set during its
-  // pulse, so a commit written in that cycle becomes the next pending set.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_q <= 1'b0;
-    end else if (commit_write) begin
-      pending_q <= !shadow_free;
-    end else if (activate_pending) begin
-      pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      windows_pending_q <= '0;
-    end else if (commit_write) begin
-      windows_pending_q <= windows_shadow_q;
-    end
-  end
-
-  // Commit pulse and masks
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      window_commit_q  <= 1'b0;
-      window_changed_q <= '0;
-      window_new_q     <= '0;
-    end else begin
-      window_commit_q <= activate_shadow || activate_pending;
-      if (activate_shadow) begin
-        window_changed_q <= shadow_changed;
-        window_new_q     <= shadow_new;
-      end else if (activate_pending) begin
-        window_changed_q <= pending_changed;
-        window_new_q     <= pending_new;
-      end else begin
-        window_changed_q <= '0;
-        window_new_q     <= '0;
-      end
-    end
-  end
-
-  // Active set, on the edge after the pulse
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      windows_active_q <= '0;
-    end else if (window_commit_q) begin
-      windows_active_q <= windows_pending_q;
-    end
-  end
+  ow_regs_win u_win (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .shadow_write    (write_fire && window_hit),
+      .shadow_index    (window_index),
+      .shadow_field    (window_field),
+      .shadow_data     (pwdata[ROW_W-1:0]),
+      .shadow_word     (window_word),
+      .commit_write    (write_fire && paddr == REG_WINDOW_COMMIT),
+      .map_ok          (map_ok),
+      .commit_map_error(commit_map_error),
+      .drain_busy      (share_ctl.drain_busy),
+      .windows_closed  (share_ctl.windows_closed),
+      .windows_active  (windows_active),
+      .window_commit   (window_commit),
+      .window_changed  (window_changed),
+      .window_new      (window_new),
+      .status_word     (window_status_word),
+      .map_locked      (map_blocked)
+  );
 
   // ==========================================================================
   // Violation address
@@ -825,10 +702,10 @@ module ow_regs
   assign cfg.col_threshold    = col_threshold_q;
   assign cfg.bitmap_rank      = bitmap_rank_q;
   assign cfg.bitmap_row_first = bitmap_row_q;
-  assign cfg.windows          = windows_active_q;
-  assign cfg.window_commit    = window_commit_q;
-  assign cfg.window_changed   = window_changed_q;
-  assign cfg.window_new       = window_new_q;
+  assign cfg.windows          = windows_active;
+  assign cfg.window_commit    = window_commit;
+  assign cfg.window_changed   = window_changed;
+  assign cfg.window_new       = window_new;
 
   // ==========================================================================
   // Map check and program store
