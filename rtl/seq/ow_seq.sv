@@ -53,6 +53,98 @@ module ow_seq
   assign window_stop = cfg.window_commit && cfg.mode != MODE_OFFLINE &&
       (cfg.window_changed & emit_in_use) != '0;
 
+  run_state_e                  state_next;
+  logic                        stop_error_next;
+  logic                        stop_halt_next;
+  error_e                      error_code_next;
+  logic       [PROG_IDX_W-1:0] error_index_next;
+  logic                        run_start_next;
+  logic                        ev_done_next;
+  logic                        ev_prog_error_next;
+  logic                        ev_fatal_next;
+
+  always_comb begin
+    state_next         = state;
+    stop_error_next    = stop_error;
+    stop_halt_next     = stop_halt;
+    error_code_next    = error_code;
+    error_index_next   = error_index;
+    run_start_next     = 1'b0;
+    ev_done_next       = 1'b0;
+    ev_prog_error_next = 1'b0;
+    ev_fatal_next      = 1'b0;
+
+    if (run.fatal && state != RUN_FATAL) begin
+      state_next       = RUN_FATAL;
+      ev_fatal_next    = 1'b1;
+      error_code_next  = run.fatal_code;
+      error_index_next = '0;
+    end else begin
+      unique case (state)
+        RUN_IDLE, RUN_DONE, RUN_ABORTED, RUN_PROG_ERROR: begin
+          if (ctl.start) begin
+            state_next       = RUN_WAIT_DRAIN;
+            run_start_next   = 1'b1;
+            stop_error_next  = 1'b0;
+            stop_halt_next   = 1'b0;
+            error_code_next  = ERR_NONE;
+            error_index_next = '0;
+          end
+        end
+
+        RUN_WAIT_DRAIN: begin
+          if (ctl.abort) begin
+            state_next = RUN_ABORTING;
+          end else if (drain_done) begin
+            state_next = RUN_ACTIVE;
+          end
+        end
+
+        RUN_ACTIVE: begin
+          if (ctl.abort) begin
+            state_next = RUN_ABORTING;
+          end else if (window_stop) begin
+            state_next       = RUN_STOPPING;
+            stop_error_next  = 1'b1;
+            stop_halt_next   = 1'b1;
+            error_code_next  = ERR_WINDOW_CHG;
+            error_index_next = emit_running;
+          end else if (emit_fail) begin
+            state_next       = RUN_STOPPING;
+            stop_error_next  = 1'b1;
+            error_code_next  = emit_fail_code;
+            error_index_next = emit_fail_index;
+          end else if (emit_finish) begin
+            state_next = RUN_STOPPING;
+          end
+        end
+
+        RUN_STOPPING: begin
+          if (ctl.abort) begin
+            state_next = RUN_ABORTING;
+          end else if (drained && stop_error) begin
+            state_next         = RUN_PROG_ERROR;
+            ev_prog_error_next = 1'b1;
+          end else if (drained) begin
+            state_next   = RUN_DONE;
+            ev_done_next = 1'b1;
+          end
+        end
+
+        RUN_ABORTING: begin
+          if (drained) begin
+            state_next   = RUN_ABORTED;
+            ev_done_next = 1'b1;
+          end
+        end
+
+        RUN_FATAL: ;
+
+        default: state_next = RUN_IDLE;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state         <= RUN_IDLE;
@@ -65,80 +157,15 @@ module ow_seq
       ev_prog_error <= 1'b0;
       ev_fatal      <= 1'b0;
     end else begin
-      run_start     <= 1'b0;
-      ev_done       <= 1'b0;
-      ev_prog_error <= 1'b0;
-      ev_fatal      <= 1'b0;
-
-      if (run.fatal && state != RUN_FATAL) begin
-        state       <= RUN_FATAL;
-        ev_fatal    <= 1'b1;
-        error_code  <= run.fatal_code;
-        error_index <= '0;
-      end else begin
-        unique case (state)
-          RUN_IDLE, RUN_DONE, RUN_ABORTED, RUN_PROG_ERROR: begin
-            if (ctl.start) begin
-              state       <= RUN_WAIT_DRAIN;
-              run_start   <= 1'b1;
-              stop_error  <= 1'b0;
-              stop_halt   <= 1'b0;
-              error_code  <= ERR_NONE;
-              error_index <= '0;
-            end
-          end
-
-          RUN_WAIT_DRAIN: begin
-            if (ctl.abort) begin
-              state <= RUN_ABORTING;
-            end else if (drain_done) begin
-              state <= RUN_ACTIVE;
-            end
-          end
-
-          RUN_ACTIVE: begin
-            if (ctl.abort) begin
-              state <= RUN_ABORTING;
-            end else if (window_stop) begin
-              state       <= RUN_STOPPING;
-              stop_error  <= 1'b1;
-              stop_halt   <= 1'b1;
-              error_code  <= ERR_WINDOW_CHG;
-              error_index <= emit_running;
-            end else if (emit_fail) begin
-              state       <= RUN_STOPPING;
-              stop_error  <= 1'b1;
-              error_code  <= emit_fail_code;
-              error_index <= emit_fail_index;
-            end else if (emit_finish) begin
-              state <= RUN_STOPPING;
-            end
-          end
-
-          RUN_STOPPING: begin
-            if (ctl.abort) begin
-              state <= RUN_ABORTING;
-            end else if (drained && stop_error) begin
-              state         <= RUN_PROG_ERROR;
-              ev_prog_error <= 1'b1;
-            end else if (drained) begin
-              state   <= RUN_DONE;
-              ev_done <= 1'b1;
-            end
-          end
-
-          RUN_ABORTING: begin
-            if (drained) begin
-              state   <= RUN_ABORTED;
-              ev_done <= 1'b1;
-            end
-          end
-
-          RUN_FATAL: ;
-
-          default: state <= RUN_IDLE;
-        endcase
-      end
+      state         <= state_next;
+      stop_error    <= stop_error_next;
+      stop_halt     <= stop_halt_next;
+      error_code    <= error_code_next;
+      error_index   <= error_index_next;
+      run_start     <= run_start_next;
+      ev_done       <= ev_done_next;
+      ev_prog_error <= ev_prog_error_next;
+      ev_fatal      <= ev_fatal_next;
     end
   end
 

@@ -158,17 +158,24 @@ module ow_seq_emit
     hammer_phys.row  = row_b_q ? row_b_addr_q : row_a_q;
   end
 
+  // A pass is loaded only in EMIT_IDLE, so a load never meets a count. The
+  // two are separate ifs because an else-if chain of exclusive conditions
+  // leaves an open value in the equivalence reference. The pause counter and
+  // the step register below follow the same rule.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_b_q    <= 1'b0;
       pairs_left <= '0;
-    end else if (load_hammer) begin
-      row_b_q    <= 1'b0;
-      pairs_left <= hammer.count;
-    end else if (enable && state == EMIT_HAMMER && sent) begin
-      row_b_q <= !row_b_q;
-      if (row_b_q) begin
-        pairs_left <= pairs_left - 1'b1;
+    end else begin
+      if (load_hammer) begin
+        row_b_q    <= 1'b0;
+        pairs_left <= hammer.count;
+      end
+      if (enable && state == EMIT_HAMMER && sent) begin
+        row_b_q <= !row_b_q;
+        if (row_b_q) begin
+          pairs_left <= pairs_left - 1'b1;
+        end
       end
     end
   end
@@ -197,66 +204,84 @@ module ow_seq_emit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pause_left <= '0;
-    end else if (load_pause) begin
-      pause_left <= pause.cycles;
-    end else if (state == EMIT_PAUSE_COUNT && pause_left != '0) begin
-      pause_left <= pause_left - 1'b1;
+    end else begin
+      if (load_pause) begin
+        pause_left <= pause.cycles;
+      end
+      if (state == EMIT_PAUSE_COUNT && pause_left != '0) begin
+        pause_left <= pause_left - 1'b1;
+      end
     end
   end
 
   // ==========================================================================
   // Pass state
   // ==========================================================================
+  emit_state_e state_next;
+  logic        prev_write_next;
+  logic        force_fence_next;
+
+  always_comb begin
+    state_next       = state;
+    prev_write_next  = prev_write;
+    force_fence_next = force_fence;
+    if (launch) begin
+      state_next       = EMIT_IDLE;
+      prev_write_next  = 1'b0;
+      force_fence_next = 1'b0;
+    end else if (!enable) begin
+      state_next = EMIT_IDLE;
+    end else begin
+      unique case (state)
+        EMIT_IDLE: begin
+          if (load_element) begin
+            state_next       = EMIT_WALK;
+            prev_write_next  = element_writes;
+            force_fence_next = 1'b0;
+          end else if (load_hammer) begin
+            state_next       = EMIT_HAMMER;
+            prev_write_next  = 1'b0;
+            force_fence_next = 1'b0;
+          end else if (load_pause) begin
+            state_next = EMIT_PAUSE_WAIT;
+          end
+        end
+        EMIT_WALK: begin
+          if (sent && walk_last) begin
+            state_next = EMIT_IDLE;
+          end
+        end
+        EMIT_HAMMER: begin
+          if (sent && hammer_last) begin
+            state_next = EMIT_IDLE;
+          end
+        end
+        EMIT_PAUSE_WAIT: begin
+          if (quiet) begin
+            state_next = EMIT_PAUSE_COUNT;
+          end
+        end
+        EMIT_PAUSE_COUNT: begin
+          if (pause_left == '0) begin
+            state_next       = EMIT_IDLE;
+            prev_write_next  = 1'b0;
+            force_fence_next = 1'b1;
+          end
+        end
+        default: state_next = EMIT_IDLE;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state       <= EMIT_IDLE;
       prev_write  <= 1'b0;
       force_fence <= 1'b0;
-    end else if (launch) begin
-      state       <= EMIT_IDLE;
-      prev_write  <= 1'b0;
-      force_fence <= 1'b0;
-    end else if (!enable) begin
-      state <= EMIT_IDLE;
     end else begin
-      unique case (state)
-        EMIT_IDLE: begin
-          if (load_element) begin
-            state       <= EMIT_WALK;
-            prev_write  <= element_writes;
-            force_fence <= 1'b0;
-          end else if (load_hammer) begin
-            state       <= EMIT_HAMMER;
-            prev_write  <= 1'b0;
-            force_fence <= 1'b0;
-          end else if (load_pause) begin
-            state <= EMIT_PAUSE_WAIT;
-          end
-        end
-        EMIT_WALK: begin
-          if (sent && walk_last) begin
-            state <= EMIT_IDLE;
-          end
-        end
-        EMIT_HAMMER: begin
-          if (sent && hammer_last) begin
-            state <= EMIT_IDLE;
-          end
-        end
-        EMIT_PAUSE_WAIT: begin
-          if (quiet) begin
-            state <= EMIT_PAUSE_COUNT;
-          end
-        end
-        EMIT_PAUSE_COUNT: begin
-          if (pause_left == '0) begin
-            state       <= EMIT_IDLE;
-            prev_write  <= 1'b0;
-            force_fence <= 1'b1;
-          end
-        end
-        default: state <= EMIT_IDLE;
-      endcase
+      state       <= state_next;
+      prev_write  <= prev_write_next;
+      force_fence <= force_fence_next;
     end
   end
 
@@ -264,7 +289,8 @@ module ow_seq_emit
   // Step register
   // ==========================================================================
   // A presented step stays until it is taken, also after an abort or a fatal
-  // error. Issue drops it then because halt is high.
+  // error. Issue drops it then because halt is high. A load needs an empty
+  // step register and a send a full one.
   logic                         fence_q;
   op_t         [   MAX_OPS-1:0] ops_q;
   logic        [           2:0] op_count_q;
@@ -276,11 +302,14 @@ module ow_seq_emit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_valid <= 1'b0;
-    end else if (load_element || load_hammer) begin
-      step_valid <= 1'b1;
-    end else if (sent && (!enable || (state == EMIT_WALK && walk_last) ||
-                          (state == EMIT_HAMMER && hammer_last))) begin
-      step_valid <= 1'b0;
+    end else begin
+      if (load_element || load_hammer) begin
+        step_valid <= 1'b1;
+      end
+      if (sent && (!enable || (state == EMIT_WALK && walk_last) ||
+                   (state == EMIT_HAMMER && hammer_last))) begin
+        step_valid <= 1'b0;
+      end
     end
   end
 
@@ -294,26 +323,30 @@ module ow_seq_emit
       element_q    <= '0;
       iteration_q  <= '0;
       row_order_q  <= 1'b0;
-    end else if (load_element) begin
-      hammer_q     <= 1'b0;
-      fence_q      <= element_writes || prev_write || force_fence;
-      ops_q        <= element_ops;
-      op_count_q   <= element.op_count;
-      background_q <= element_background;
-      element_q    <= pass.index;
-      iteration_q  <= pass.iteration;
-      row_order_q  <= element_writes && element_reads;
-    end else if (load_hammer) begin
-      hammer_q     <= 1'b1;
-      fence_q      <= 1'b1;
-      ops_q        <= '0;
-      op_count_q   <= 3'd1;
-      background_q <= BG_NONE;
-      element_q    <= pass.index;
-      iteration_q  <= pass.iteration;
-      row_order_q  <= 1'b0;
-    end else if (sent && enable && !hammer_q) begin
-      fence_q <= 1'b0;
+    end else begin
+      if (load_element) begin
+        hammer_q     <= 1'b0;
+        fence_q      <= element_writes || prev_write || force_fence;
+        ops_q        <= element_ops;
+        op_count_q   <= element.op_count;
+        background_q <= element_background;
+        element_q    <= pass.index;
+        iteration_q  <= pass.iteration;
+        row_order_q  <= element_writes && element_reads;
+      end
+      if (load_hammer) begin
+        hammer_q     <= 1'b1;
+        fence_q      <= 1'b1;
+        ops_q        <= '0;
+        op_count_q   <= 3'd1;
+        background_q <= BG_NONE;
+        element_q    <= pass.index;
+        iteration_q  <= pass.iteration;
+        row_order_q  <= 1'b0;
+      end
+      if (sent && enable && !hammer_q) begin
+        fence_q <= 1'b0;
+      end
     end
   end
 

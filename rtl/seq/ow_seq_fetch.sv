@@ -246,42 +246,45 @@ module ow_seq_fetch
   assign loop_again = next_pass && at_loop_end && !loop_final;
   assign loop_pop = next_pass && at_loop_end && loop_final;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state      <= FETCH_IDLE;
-      pc         <= '0;
-      diag_count <= '0;
-    end else if (launch) begin
-      state      <= FETCH_IDLE;
-      pc         <= mode == MODE_DIAG ? {1'b0, diag_index} : '0;
-      diag_count <= '0;
+  fetch_state_e              state_next;
+  logic         [  PC_W-1:0] pc_next;
+  logic         [ITER_W-1:0] diag_count_next;
+
+  always_comb begin
+    state_next      = state;
+    pc_next         = pc;
+    diag_count_next = diag_count;
+    if (launch) begin
+      state_next      = FETCH_IDLE;
+      pc_next         = mode == MODE_DIAG ? {1'b0, diag_index} : '0;
+      diag_count_next = '0;
     end else begin
       unique case (state)
         FETCH_IDLE: begin
           if (go) begin
-            state <= FETCH_READ;
+            state_next = FETCH_READ;
           end
         end
 
-        FETCH_READ: state <= FETCH_EXEC;
+        FETCH_READ: state_next = FETCH_EXEC;
 
         FETCH_EXEC: begin
           if (exec_go) begin
             if (terminal) begin
-              state <= FETCH_HALT;
+              state_next = FETCH_HALT;
             end else if (mode == MODE_DIAG) begin
-              diag_count <= diag_count + 1'b1;
+              diag_count_next = diag_count + 1'b1;
             end else if (enter_loop) begin
-              pc    <= pc + 1'b1;
-              state <= FETCH_READ;
+              pc_next    = pc + 1'b1;
+              state_next = FETCH_READ;
             end else if (loop_pop) begin
-              state <= FETCH_UNWIND;
+              state_next = FETCH_UNWIND;
             end else if (loop_again) begin
-              pc    <= {1'b0, loop_first};
-              state <= FETCH_READ;
+              pc_next    = {1'b0, loop_first};
+              state_next = FETCH_READ;
             end else begin
-              pc    <= pc + 1'b1;
-              state <= FETCH_READ;
+              pc_next    = pc + 1'b1;
+              state_next = FETCH_READ;
             end
           end
         end
@@ -290,27 +293,39 @@ module ow_seq_fetch
         // then completed as in EXEC, and a diagnostic run repeats again.
         FETCH_HALT: begin
           if (held_pass && mode == MODE_DIAG) begin
-            diag_count <= diag_count + 1'b1;
-            state      <= FETCH_EXEC;
+            diag_count_next = diag_count + 1'b1;
+            state_next      = FETCH_EXEC;
           end else if (held_pass) begin
-            state <= FETCH_UNWIND;
+            state_next = FETCH_UNWIND;
           end
         end
 
         FETCH_UNWIND: begin
           if (loop_pop) begin
-            state <= FETCH_UNWIND;
+            state_next = FETCH_UNWIND;
           end else if (loop_again) begin
-            pc    <= {1'b0, loop_first};
-            state <= FETCH_READ;
+            pc_next    = {1'b0, loop_first};
+            state_next = FETCH_READ;
           end else begin
-            pc    <= pc + 1'b1;
-            state <= FETCH_READ;
+            pc_next    = pc + 1'b1;
+            state_next = FETCH_READ;
           end
         end
 
         default: ;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= FETCH_IDLE;
+      pc         <= '0;
+      diag_count <= '0;
+    end else begin
+      state      <= state_next;
+      pc         <= pc_next;
+      diag_count <= diag_count_next;
     end
   end
 
@@ -387,12 +402,9 @@ module ow_seq_fetch
       pass.instr     <= rd_data;
     end else if (recheck_q) begin
       pass.hits <= held_hits;
-      if (held_fail) begin
-        pass.kind  <= PASS_ERROR;
-        pass.error <= ERR_WINDOW;
-      end else if (held_pass) begin
-        pass.kind  <= held_is_hammer ? PASS_HAMMER : PASS_ELEMENT;
-        pass.error <= ERR_NONE;
+      if (held_fail || held_pass) begin
+        pass.kind  <= held_fail ? PASS_ERROR : held_is_hammer ? PASS_HAMMER : PASS_ELEMENT;
+        pass.error <= held_fail ? ERR_WINDOW : ERR_NONE;
       end
     end
   end
