@@ -346,6 +346,7 @@ module ow_regs
   logic mode_blocked;
   logic write_error;
   logic write_fire;
+  logic write_accept;
 
   // An online or diagnostic run with SHARE 0 would never get a token
   assign start_blocked = run_busy || reset_busy || seq_ctl.state == RUN_FATAL ||
@@ -367,9 +368,15 @@ module ow_regs
     end
   end
 
-  assign write_fire = pready && write_q && !write_error;
-  assign pslverr    = pready && (write_q ? write_error : read_error_q);
-  assign prdata     = fmap_read_q ? fmap_ctl.rd_data : read_data_q;
+  assign write_fire   = pready && write_q && !write_error;
+
+  // The same write without the reset term of pready, for registers whose
+  // reset branch comes first. With write_fire there, the reset and the write
+  // are exclusive conditions, and the else-if leaves an open value in the
+  // equivalence reference. A decoded write never has fmap_read_q set.
+  assign write_accept = access && decoded_q && write_q && !write_error;
+  assign pslverr      = pready && (write_q ? write_error : read_error_q);
+  assign prdata       = fmap_read_q ? fmap_ctl.rd_data : read_data_q;
 
   // ==========================================================================
   // Read mux
@@ -424,9 +431,9 @@ module ow_regs
   // Physical bits 30 and 31 do not exist and read as zero
   always_comb begin
     map_word = '0;
-    for (int lane = 0; lane < 4; lane++) begin
-      if (4 * map_index + lane < PHYS_W) begin
-        map_word[8*lane+:MAP_SEL_W] = map_q[4*map_index+lane];
+    for (int bit_index = 0; bit_index < PHYS_W; bit_index++) begin
+      if (3'(bit_index / 4) == map_index) begin
+        map_word[8*(bit_index%4)+:MAP_SEL_W] = map_q[bit_index];
       end
     end
   end
@@ -517,7 +524,7 @@ module ow_regs
       col_threshold_q  <= '0;
       bitmap_row_q     <= '0;
       bitmap_rank_q    <= '0;
-    end else if (write_fire) begin
+    end else if (write_accept) begin
       if (range_hit) begin
         unique case (range_field)
           RANGE_ROW_FIRST: ranges_q[range_index].first.row <= pwdata[16:0];

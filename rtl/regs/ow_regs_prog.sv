@@ -21,7 +21,7 @@ module ow_regs_prog
     output logic [INSTR_W-1:0]    seq_data
 );
 
-  logic [INSTR_W-1:0] words[PROG_DEPTH];
+  logic [PROG_DEPTH-1:0][INSTR_W-1:0] words;
 
   // ==========================================================================
   // Store

@@ -157,7 +157,7 @@ module ow_regs_win
       pending_q <= 1'b0;
     end else if (commit_write) begin
       pending_q <= !shadow_free;
-    end else if (activate_pending) begin
+    end else if (pending_free) begin
       pending_q <= 1'b0;
     end
   end
