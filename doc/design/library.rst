@@ -77,7 +77,9 @@ flags and ``count`` are flops, computed from the next count. A push into a
 full FIFO is refused even when a pop happens in the same cycle, so
 ``in_ready`` never depends on ``out_ready``. While neither full nor empty the
 FIFO takes and gives one word a cycle. A pushed word is visible at the head
-in the next cycle.
+in the next cycle. The head is read by comparing the read pointer with each
+slot, so a DEPTH that is not a power of two has no read past the last slot
+and the synthesized logic holds no unknown value there.
 
 2 RAM wrappers
 ==============

@@ -108,7 +108,10 @@ The context requests the AR picker when its next op is a read and
 and both ``reads_out`` and ``write_out`` are zero. A pick advances
 ``next_op``. Consecutive reads of one step can therefore be in flight
 together, a read never passes an earlier write of its step, and a write waits
-for every earlier op of its step.
+for every earlier op of its step. An op is read from the step by comparing
+its index with each of the six op slots, and an index of 6 or 7 reads as a
+zero op. Such an index occurs only past the op count, where the op is not
+used.
 
 An ordinary step frees its context in the cycle after its last op is picked.
 A row-order step frees it once its last op is picked and ``reads_out`` and

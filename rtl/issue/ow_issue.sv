@@ -26,6 +26,18 @@ module ow_issue
     logic [AXI_ADDR_W-1:0] addr;
   } request_t;
 
+  // Op of a step by index, zero past its last op slot
+  function automatic op_t op_at(input op_t [MAX_OPS-1:0] ops, input logic [OP_IDX_W-1:0] index);
+    op_t op;
+    op = '0;
+    for (int slot = 0; slot < MAX_OPS; slot++) begin
+      if (index == OP_IDX_W'(slot)) begin
+        op = ops[slot];
+      end
+    end
+    return op;
+  endfunction
+
   // ==========================================================================
   // Step input
   // ==========================================================================
@@ -230,7 +242,7 @@ module ow_issue
   assign ar_stage_tag.op          = ar_stage_op;
   assign ar_stage_tag.iteration   = ar_stage_step.iteration;
   assign ar_stage_tag.background  = ar_stage_step.background;
-  assign ar_stage_tag.invert      = ar_stage_step.ops[ar_stage_op].invert;
+  assign ar_stage_tag.invert      = op_at(ar_stage_step.ops, ar_stage_op).invert;
   assign ar_stage_tag.context_idx = ar_stage_ctx;
 
   // ==========================================================================
@@ -361,7 +373,7 @@ module ow_issue
       .in_valid     (aw_stage_valid),
       .in_phys      (aw_stage_step.phys),
       .in_background(aw_stage_step.background),
-      .in_invert    (aw_stage_step.ops[aw_stage_op].invert),
+      .in_invert    (op_at(aw_stage_step.ops, aw_stage_op).invert),
       .in_id        (BIST_ID_W'(aw_stage_id)),
       .in_addr      (aw_stage_addr),
       .aw_valid     (axi.aw_valid),

@@ -44,6 +44,18 @@ module ow_issue_ctx
 
   localparam int unsigned READS_W = $clog2(READ_IDS + 1);
 
+  // Op of a step by index, zero past its last op slot
+  function automatic op_t op_at(input op_t [MAX_OPS-1:0] ops, input logic [OP_IDX_W-1:0] index);
+    op_t op;
+    op = '0;
+    for (int slot = 0; slot < MAX_OPS; slot++) begin
+      if (index == OP_IDX_W'(slot)) begin
+        op = ops[slot];
+      end
+    end
+    return op;
+  endfunction
+
   // ==========================================================================
   // Context state
   // ==========================================================================
@@ -79,7 +91,7 @@ module ow_issue_ctx
 
     // Op order within the step
     assign has_next[ctx] = {1'b0, next_op[ctx]} < {1'b0, ctx_step[ctx].op_count};
-    assign next_write[ctx] = has_next[ctx] && ctx_step[ctx].ops[next_op[ctx]].write;
+    assign next_write[ctx] = has_next[ctx] && op_at(ctx_step[ctx].ops, next_op[ctx]).write;
     assign quiet[ctx] = (reads_out[ctx] == '0) && !write_out[ctx];
     assign clean[ctx] = !busy[ctx] && quiet[ctx];
 
@@ -115,9 +127,12 @@ module ow_issue_ctx
           next_op[ctx] <= next_op[ctx] + 1'b1;
         end
 
+        // The two never meet, so the second is not an else-if, which would
+        // leave an open value in the equivalence reference
         if (ar_here && !read_back) begin
           reads_out[ctx] <= reads_out[ctx] + 1'b1;
-        end else if (read_back && !ar_here) begin
+        end
+        if (read_back && !ar_here) begin
           reads_out[ctx] <= reads_out[ctx] - 1'b1;
         end
 

@@ -83,7 +83,16 @@ module ow_fifo #(
   // ==========================================================================
   assign in_ready  = not_full;
   assign out_valid = not_empty;
-  assign out_data  = slots[rd_ptr];
   assign count     = count_q;
+
+  // Read by slot, so a depth below a power of two reads nothing past the end
+  always_comb begin
+    out_data = '0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (rd_ptr == PTR_W'(slot)) begin
+        out_data = slots[slot];
+      end
+    end
+  end
 
 endmodule
