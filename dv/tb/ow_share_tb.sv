@@ -21,6 +21,7 @@ module ow_share_tb
     input  logic                    run_start,
     input  logic                    run_active,
     input  logic                    run_engine_idle,
+    input  logic [     WINDOWS-1:0] run_windows_busy,
     output logic                    run_mission_drained,
     output logic                    run_drain_busy,
     output logic                    run_fatal,
@@ -278,6 +279,7 @@ module ow_share_tb
   assign run.run_start        = run_start;
   assign run.run_active       = run_active;
   assign run.engine_idle      = driven ? run_engine_idle : 1'b1;
+  assign run.windows_busy     = driven ? run_windows_busy : '0;
   assign run.addr_idle        = 1'b1;
   assign run.halt             = 1'b0;
   assign run.issue_idle       = 1'b1;

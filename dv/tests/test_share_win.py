@@ -529,6 +529,10 @@ class Env:
         self.mode = MODE_ONLINE
         self.share = 32
         self.engine_idle = 1
+        self.windows_busy = None
+        self.driven = {"busy": 0, "idle": 1, "reset": 0}
+        self.sampled = dict(self.driven)
+        self.reset_busy_seen = 0
         self.soft_reset = 0
         self.active = [None] * WINDOWS
         self.held = [None] * WINDOWS
@@ -580,6 +584,7 @@ class Env:
         dut.run_start.value = 0
         dut.run_active.value = 0
         dut.run_engine_idle.value = 1
+        dut.run_windows_busy.value = 0
         dut.soft_reset.value = 0
         for master in self.masters:
             master.idle()
@@ -687,6 +692,10 @@ class Env:
         self.ctrl.sample(self.cycle)
         self.observe()
         self.try_commit()
+        # Signals read after an edge are those of the cycle before it, so
+        # the release seen now was decided on the inputs driven a step earlier.
+        self.sampled = self.driven
+        self.driven = {"reset": self.soft_reset}
         dut.soft_reset.value = self.soft_reset
         self.soft_reset = 0
         dut.cfg_mode.value = self.mode
@@ -696,10 +705,29 @@ class Env:
             self.engine_idle = int(bist.rate == 0 and bist.ar_current is None
                                    and bist.aw_current is None and not bist.planned)
         dut.run_engine_idle.value = self.engine_idle
+        self.driven["idle"] = self.engine_idle
+        self.driven["busy"] = self.busy_mask()
+        dut.run_windows_busy.value = self.driven["busy"]
         for master in self.masters:
             master.drive()
         self.bist.drive()
         self.ctrl.drive(self.cycle)
+
+    # Unless a test drives it, every window counts as busy while the engine
+    # or the BIST model holds an op, as the sequencer keeps its mask.
+    def busy_mask(self):
+        if self.windows_busy is not None:
+            return self.windows_busy
+        bist = self.bist
+        quiet = self.engine_idle and not bist.outstanding() and bist.ar_current is None \
+            and bist.aw_current is None and not bist.planned
+        return 0 if quiet else (1 << WINDOWS) - 1
+
+    def release_allowed(self, index):
+        inputs = self.sampled
+        window_free = not (inputs["busy"] >> index) & 1 and not inputs["reset"] \
+            and not self.reset_busy_seen
+        return window_free or (inputs["idle"] and not self.ctrl.bist_outstanding())
 
     def observe(self):
         dut = self.dut
@@ -720,18 +748,25 @@ class Env:
                 self.draining = set()
         if value(dut.run_drain_busy) != busy:
             self.fail("run and control drain_busy differ")
-        # A held window is released only with the engine idle and no BIST
-        # request at the controller
+        # A held slot is released when its window is not busy outside a soft
+        # reset, or with the engine idle and no BIST request at the controller
         held_mask = value(dut.windows_closed)
-        expected = sum(1 << i for i, w in enumerate(self.held) if w is not None)
-        if held_mask != expected:
-            if held_mask == 0 and self.engine_idle and not self.ctrl.bist_outstanding():
-                self.held = [None] * WINDOWS
-                self.epoch += 1
+        released = False
+        for index in range(WINDOWS):
+            expected = self.held[index] is not None
+            seen = bool((held_mask >> index) & 1)
+            if seen == expected:
+                continue
+            if expected and self.release_allowed(index):
+                self.held[index] = None
+                released = True
             else:
-                self.fail(f"windows_closed {held_mask:04b}, expected {expected:04b}")
-                self.held = [self.held[i] if (held_mask >> i) & 1 else None
-                             for i in range(WINDOWS)]
+                self.fail(f"windows_closed {held_mask:04b}, slot {index} expected "
+                          f"{int(expected)}")
+                self.held[index] = self.active[index] if seen else None
+        if released:
+            self.epoch += 1
+        self.reset_busy_seen = value(dut.soft_reset_busy)
         self.measure_waits()
 
     def measure_waits(self):
@@ -1240,3 +1275,87 @@ async def hold_after_soft_reset(dut):
     if in_flight < 5:
         env.fail(f"only {in_flight} BIST writes in flight")
     env.finish("hold_after_soft_reset")
+
+
+async def commit_now(env, windows):
+    env.commit(windows)
+    while env.committing():
+        await env.step()
+
+
+@cocotb.test()
+async def hold_per_window(dut):
+    """Held slots released one by one as their windows leave the busy mask."""
+    env = Env(dut, seed=41)
+    await env.start(windows=[Window(0, 100, 199), Window(0, 500, 599), None, None])
+    env.ctrl.latency = (150, 250)
+    env.engine_idle = 0
+    env.windows_busy = 0b10
+    env.bist.target = (0, 500, 549)
+    env.bist.read_only = False
+    env.bist.rate = 0.4
+    await env.run(40)
+
+    # Window 0 not busy: its old version closes for exactly one cycle
+    await commit_now(env, [Window(0, 100, 149), Window(0, 500, 549), None, None])
+    seen = []
+    for _ in range(4):
+        await env.step()
+        seen.append(value(dut.windows_closed))
+    if seen[:2] != [0b11, 0b10]:
+        env.fail(f"windows_closed after the commit {[f'{m:04b}' for m in seen]}, "
+                 f"expected 0011 then 0010")
+
+    # Window 1 busy: its old rows stay refused until the mask clears
+    probe = burst(3, address(0, 590), 0)
+    env.masters[0].reads_planned.append(probe)
+    await env.run(200)
+    if value(dut.windows_closed) != 0b10:
+        env.fail(f"windows_closed {value(dut.windows_closed):04b} with window 1 busy")
+    if probe.get("resps") != [DECERR]:
+        env.fail(f"mission read of busy held rows answered {probe.get('resps')}")
+    if not env.bist.outstanding():
+        env.fail("no BIST request in flight while window 1 is busy")
+    env.windows_busy = 0
+    await env.run(3)
+    if value(dut.windows_closed) != 0:
+        env.fail(f"windows_closed {value(dut.windows_closed):04b} after the mask cleared")
+    after = burst(3, address(0, 591), 0)
+    env.masters[0].reads_planned.append(after)
+    await env.run(400)
+    if after.get("resps") != [OKAY]:
+        env.fail(f"mission read after the release answered {after.get('resps')}")
+
+    # A soft reset keeps every hold until the old BIST IDs are retired
+    env.windows_busy = 0b11
+    await commit_now(env, [Window(0, 100, 120), Window(0, 500, 520), None, None])
+    await env.run(3)
+    if value(dut.windows_closed) != 0b11:
+        env.fail(f"windows_closed {value(dut.windows_closed):04b} after the second commit")
+    env.bist.rate = 0.0
+    await env.step()
+    if not env.ctrl.bist_outstanding():
+        env.fail("no BIST request at the controller at the soft reset")
+    env.soft_reset = 1
+    await env.run(2)
+    env.bist.forget()
+    env.windows_busy = 0
+    env.engine_idle = 1
+    await env.step()
+    cycles = 0
+    while value(dut.soft_reset_busy) and cycles < 2000:
+        if value(dut.windows_closed) != 0b11:
+            env.fail(f"windows_closed {value(dut.windows_closed):04b} during the soft reset")
+            break
+        await env.step()
+        cycles += 1
+    await env.run(3)
+    if value(dut.windows_closed) != 0:
+        env.fail("holds not released after the soft reset ended")
+    dut._log.info("hold_per_window: soft reset busy for %d cycles", cycles)
+    if cycles < 20:
+        env.fail(f"soft reset busy for only {cycles} cycles")
+    await env.drain()
+    if env.fatal:
+        env.fail(f"fatal raised: {env.fatal}")
+    env.finish("hold_per_window")

@@ -92,7 +92,12 @@ module ow_share_chk
     input window_t [WINDOWS-1:0]                                                 held_windows,
     input logic    [WINDOWS-1:0]                                                 draining,
     input logic    [        1:0][ PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count,
-    input logic                                                                  release_hold,
+    input logic    [WINDOWS-1:0]                                                 release_hold,
+    input logic    [WINDOWS-1:0]                                                 windows_busy,
+    input logic                                                                  engine_idle,
+    input logic                                                                  soft_reset,
+    input logic                                                                  soft_reset_busy,
+    input logic                                                                  bist_outstanding,
     input logic                                                                  bist_ar_valid,
     input logic                                                                  bist_aw_valid,
     input logic    [        1:0]                                                 bist_decided,
@@ -396,12 +401,27 @@ module ow_share_chk
       commit |-> draining == '0)
   else $error("commit during a drain");
 
-  // The BIST set loses a held window only while the BIST presents no
-  // request, so a BIST decision made a cycle earlier still holds at the grant.
-  a_release_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      release_hold && (held != '0) |-> !bist_ar_valid && !bist_aw_valid)
-  else $error("held window released with a BIST request waiting");
+  // A held slot is released when no op of the engine belongs to its window
+  // (outside a soft reset), or when the whole BIST is idle. With a BIST
+  // request presented, only the first may apply, because that request
+  // belongs to a busy window.
+  for (genvar w = 0; w < WINDOWS; w++) begin : g_release
+    logic window_free;
+    logic bist_idle;
+
+    assign window_free = !windows_busy[w] && !soft_reset && !soft_reset_busy;
+    assign bist_idle   = !bist_outstanding && engine_idle;
+
+    a_release_rule :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        release_hold[w] == (window_free || bist_idle))
+    else $error("held slot %0d release %b against the rule", w, release_hold[w]);
+
+    a_release_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        release_hold[w] && held[w] && (bist_ar_valid || bist_aw_valid) |-> window_free)
+    else $error("held slot %0d released with a BIST request waiting", w);
+  end
 
   for (genvar c = 0; c < 2; c++) begin : g_drain_channel
     for (genvar p = 0; p < PORTS; p++) begin : g_drain_port

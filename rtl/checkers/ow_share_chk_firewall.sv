@@ -20,7 +20,9 @@ module ow_share_chk_firewall
     input logic    [WINDOWS-1:0] added,
     input logic    [SHARE_W-1:0] share,
     input logic                  engine_idle,
+    input logic    [WINDOWS-1:0] windows_busy,
     input logic                  soft_reset,
+    input logic                  soft_reset_busy,
 
     // Status outputs and window state
     input logic                  bist_outstanding,
@@ -99,7 +101,8 @@ module ow_share_chk_firewall
       end else if (commit && changed[w]) begin
         model_held[w]         <= 1'b1;
         model_held_windows[w] <= windows[w];
-      end else if (!bist_outstanding && engine_idle) begin
+      end else if ((!windows_busy[w] && !soft_reset && !soft_reset_busy)
+                   || (!bist_outstanding && engine_idle)) begin
         model_held[w] <= 1'b0;
       end
     end
@@ -315,7 +318,9 @@ bind ow_share ow_share_chk_firewall u_share_chk_firewall (
     .added           (cfg.window_new),
     .share           (cfg.share),
     .engine_idle     (run.engine_idle),
+    .windows_busy    (run.windows_busy),
     .soft_reset      (ctl.soft_reset),
+    .soft_reset_busy (ctl.soft_reset_busy),
     .bist_outstanding(bist_outstanding),
     .windows_closed  (held),
     .drain_busy      (drain_busy),

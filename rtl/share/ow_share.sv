@@ -679,7 +679,7 @@ module ow_share
   window_t [WINDOWS-1:0]                                                held_windows;
   logic    [WINDOWS-1:0]                                                draining;
   logic    [        1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count;
-  logic                                                                 release_hold;
+  logic    [WINDOWS-1:0]                                                release_hold;
 
   // A presented request counts as outstanding, so a hold is released only
   // with no BIST request anywhere between the engine and the controller.
@@ -691,37 +691,40 @@ module ow_share
       .BIST_LANES   (BIST_LANES),
       .CHANNELS     (2)
   ) u_win (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .windows       (cfg.windows),
-      .commit        (cfg.window_commit),
-      .changed       (cfg.window_changed),
-      .added         (cfg.window_new),
-      .lane_rank     (fwdec.rank),
-      .lane_row      (fwdec.row),
-      .mission_closed(mission_closed),
-      .bist_valid    (bist_valid),
-      .bist_grant    (bist_grant),
-      .bist_decided  (bist_decided),
-      .bist_allowed  (bist_allowed),
-      .ar_outstanding(ar_outstanding),
-      .aw_outstanding(aw_outstanding),
-      .ar_forward    (ar_forward_grant),
-      .ar_forward_id ({ar_head[PORT_CPU].id, ar_head[PORT_TM].id}),
-      .aw_forward    (aw_forward_grant),
-      .aw_forward_id ({aw_head[PORT_CPU].id, aw_head[PORT_TM].id}),
-      .r_done        (r_ctrl_done),
-      .r_done_id     (r_ctrl_done_id),
-      .b_done        (b_ctrl_done),
-      .b_done_id     (b_ctrl_done_id),
-      .bist_busy     (bist_outstanding),
-      .engine_idle   (run.engine_idle),
-      .drain_busy    (drain_busy),
-      .held          (held),
-      .held_windows  (held_windows),
-      .draining      (draining),
-      .drain_count   (drain_count),
-      .release_hold  (release_hold)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .windows        (cfg.windows),
+      .commit         (cfg.window_commit),
+      .changed        (cfg.window_changed),
+      .added          (cfg.window_new),
+      .lane_rank      (fwdec.rank),
+      .lane_row       (fwdec.row),
+      .mission_closed (mission_closed),
+      .bist_valid     (bist_valid),
+      .bist_grant     (bist_grant),
+      .bist_decided   (bist_decided),
+      .bist_allowed   (bist_allowed),
+      .ar_outstanding (ar_outstanding),
+      .aw_outstanding (aw_outstanding),
+      .ar_forward     (ar_forward_grant),
+      .ar_forward_id  ({ar_head[PORT_CPU].id, ar_head[PORT_TM].id}),
+      .aw_forward     (aw_forward_grant),
+      .aw_forward_id  ({aw_head[PORT_CPU].id, aw_head[PORT_TM].id}),
+      .r_done         (r_ctrl_done),
+      .r_done_id      (r_ctrl_done_id),
+      .b_done         (b_ctrl_done),
+      .b_done_id      (b_ctrl_done_id),
+      .bist_busy      (bist_outstanding),
+      .engine_idle    (run.engine_idle),
+      .windows_busy   (run.windows_busy),
+      .soft_reset     (ctl.soft_reset),
+      .soft_reset_busy(ctl.soft_reset_busy),
+      .drain_busy     (drain_busy),
+      .held           (held),
+      .held_windows   (held_windows),
+      .draining       (draining),
+      .drain_count    (drain_count),
+      .release_hold   (release_hold)
   );
 
   assign ctl.drain_busy       = drain_busy;

@@ -42,8 +42,11 @@ module ow_share_win
     input logic [PORTS-1:0][MISSION_ID_W-1:0]                    b_done_id,
 
     // Hold release
-    input logic bist_busy,
-    input logic engine_idle,
+    input logic               bist_busy,
+    input logic               engine_idle,
+    input logic [WINDOWS-1:0] windows_busy,
+    input logic               soft_reset,
+    input logic               soft_reset_busy,
 
     // Status
     output logic               drain_busy,
@@ -53,7 +56,7 @@ module ow_share_win
     output window_t [ WINDOWS-1:0]                                                held_windows,
     output logic    [ WINDOWS-1:0]                                                draining,
     output logic    [CHANNELS-1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count,
-    output logic                                                                  release_hold
+    output logic    [ WINDOWS-1:0]                                                release_hold
 );
 
   localparam int unsigned SLOTS = 2 * WINDOWS;
@@ -64,7 +67,19 @@ module ow_share_win
   // The commit pulse comes one cycle ahead of the new set, so the windows of
   // the pulse cycle are the old versions. Held slots, drain counts and
   // draining marks all load on the edge that makes the new set active.
-  assign release_hold = !bist_busy && engine_idle;
+  //
+  // A slot is released when no op of the engine belongs to its window, or
+  // when the whole BIST is idle. IDs issued before a soft reset belong to no
+  // known window, so the per-window release waits until they are retired.
+  logic bist_idle;
+  logic reset_quiet;
+
+  assign bist_idle   = !bist_busy && engine_idle;
+  assign reset_quiet = !soft_reset && !soft_reset_busy;
+
+  for (genvar w = 0; w < WINDOWS; w++) begin : g_release
+    assign release_hold[w] = (reset_quiet && !windows_busy[w]) || bist_idle;
+  end
 
   // Registers apply a commit only when no changed window is still held, so
   // one slot per window index is enough.
@@ -76,7 +91,7 @@ module ow_share_win
       end else if (commit && changed[w]) begin
         held[w]         <= 1'b1;
         held_windows[w] <= windows[w];
-      end else if (release_hold) begin
+      end else if (release_hold[w]) begin
         held[w] <= 1'b0;
       end
     end
