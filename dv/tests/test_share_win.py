@@ -1112,11 +1112,11 @@ def share_windows(env, label, window=4096, step=512):
         env.fail(f"{label}: BIST share {low:.4f} to {high:.4f} outside 11.5% to 13.5%")
 
 
-async def saturate(env, label, stalls, cycles):
+async def saturate(env, label, stalls, cycles, ids=16):
     rng = random.Random(env.seed + 3)
 
     def generator(kind):
-        return burst(rng.randrange(16), address(0, env.unique_row()), rng.choice([3, 7, 15]))
+        return burst(rng.randrange(ids), address(0, env.unique_row()), rng.choice([3, 7, 15]))
     for master in env.masters:
         master.generator = generator
     env.bist.target = (1, 0, 1000)
@@ -1148,6 +1148,18 @@ async def share_stalled(dut):
     stalls = {"ar": 0.8, "aw": 0.75, "w": 0.85, "r": 0.8, "b": 0.7}
     await saturate(env, "share_stalled", stalls, 5 * 4096)
     env.finish("share_stalled")
+
+
+@cocotb.test()
+async def share_unlimited_queue(dut):
+    """Share 32/256 with no controller queue limit and a slow return, ports at their ID limits."""
+    env = Env(dut, seed=42)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (300, 600)
+    env.ctrl.queue_limit = 1 << 30
+    stalls = {"ar": 0.8, "aw": 0.75, "w": 0.85, "r": 0.5, "b": 0.5}
+    await saturate(env, "share_unlimited_queue", stalls, 5 * 4096, ids=4)
+    env.finish("share_unlimited_queue")
 
 
 @cocotb.test()

@@ -788,8 +788,9 @@ module ow_share
   // ==========================================================================
   // Token bucket
   // ==========================================================================
-  // A head held by its own port does not wait: no W beat yet (aw_valid low),
-  // its ID at the limit, or its local responder full.
+  // A head held by its own port does not wait: no W beat yet (aw_valid low)
+  // or its local responder full. A head at its ID limit does wait, because
+  // only responses the controller owes hold it.
   localparam int unsigned BUCKET_W = 12;
   localparam int unsigned BUCKET_FRACTION_W = 8;
 
@@ -801,8 +802,8 @@ module ow_share
   logic                mission_waits;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_waits
-    assign ar_waits[p] = ar_valid[p] && ar_seq_room[p] && !(ar_refuse[p] && !r_local_room[p]);
-    assign aw_waits[p] = aw_valid[p] && aw_seq_room[p] && !(aw_refuse[p] && !b_local_room[p]);
+    assign ar_waits[p] = ar_valid[p] && !(ar_refuse[p] && !r_local_room[p]);
+    assign aw_waits[p] = aw_valid[p] && !(aw_refuse[p] && !b_local_room[p]);
   end
 
   assign mission_waits = (ar_waits != '0) || (aw_waits != '0);
