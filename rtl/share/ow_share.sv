@@ -25,15 +25,12 @@ module ow_share
 
   logic                           offline;
   logic                           bist_flush;
-  logic                           bist_stopped;
-  logic                           bist_base;
   logic                           bist_ar_allowed;
   logic                           bist_aw_allowed;
   logic [      1:0]               refuse_resp;
   logic [PORTS-1:0][WEIGHT_W-1:0] weight;
 
   assign offline     = cfg.mode == MODE_OFFLINE;
-  assign bist_base   = rst_n && !bist_flush && !bist_stopped;
   assign refuse_resp = offline ? RESP_SLVERR : RESP_DECERR;
   assign weight      = {cfg.weight_cpu, cfg.weight_tm};
 
@@ -604,277 +601,123 @@ module ow_share
   );
 
   // ==========================================================================
-  // Stray responses
+  // Firewall, BIST window check and token bucket
   // ==========================================================================
-  logic [31:0] stray_count;
-  logic        stray_event;
-  logic [ 1:0] stray_beats;
+  localparam int unsigned BUCKET_W = 12;
 
-  assign stray_beats = 2'(r_stray) + 2'(b_stray);
+  logic                                                                    bist_outstanding;
+  logic                                                                    drain_busy;
+  logic    [   WINDOWS-1:0]                                                held;
+  window_t [   WINDOWS-1:0]                                                held_windows;
+  logic    [   WINDOWS-1:0]                                                draining;
+  logic    [           1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count;
+  logic    [   WINDOWS-1:0]                                                release_hold;
+  logic    [           1:0]                                                bist_decided;
+  logic                                                                    mission_waits;
+  logic    [  BUCKET_W-1:0]                                                bucket_level;
+  logic                                                                    outside_event;
+  logic                                                                    violation_event;
+  logic    [          31:0]                                                violation_count;
+  logic    [AXI_ADDR_W-1:0]                                                violation_addr;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stray_count <= '0;
-      stray_event <= 1'b0;
-    end else begin
-      stray_event <= stray_beats != '0;
-      if (stray_count > ~32'(stray_beats)) begin
-        stray_count <= '1;
-      end else begin
-        stray_count <= stray_count + 32'(stray_beats);
-      end
-    end
-  end
-
-  assign ctl.stray_count = stray_count;
-  assign ctl.ev_stray    = stray_event;
-
-  // ==========================================================================
-  // Offline drain status
-  // ==========================================================================
-  logic mission_drained;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mission_drained <= 1'b0;
-    end else begin
-      mission_drained <= offline && (&ar_idle) && (&aw_idle);
-    end
-  end
-
-  assign run.mission_drained = mission_drained;
-
-  // ==========================================================================
-  // Window decode lanes
-  // ==========================================================================
-  localparam int unsigned MISSION_LANES = 4;
-  localparam int unsigned BIST_LANES = 2;
-  localparam int unsigned BIST_AR = 0;
-  localparam int unsigned BIST_AW = 1;
-
-  logic [MISSION_LANES-1:0] mission_closed;
-  logic [   BIST_LANES-1:0] bist_valid;
-  logic [   BIST_LANES-1:0] bist_grant;
-  logic [   BIST_LANES-1:0] bist_decided;
-  logic [   BIST_LANES-1:0] bist_allowed;
-
-  // Lanes 2p and 2p+1 carry the AR and AW heads of port p, lanes 4 and 5
-  // the BIST requests
-  for (genvar p = 0; p < PORTS; p++) begin : g_lane
-    assign fwdec.addr[2*p]   = ar_head[p].addr;
-    assign fwdec.addr[2*p+1] = aw_head[p].addr;
-  end
-
-  assign fwdec.addr[MISSION_LANES+BIST_AR] = bist.ar_addr;
-  assign fwdec.addr[MISSION_LANES+BIST_AW] = bist.aw_addr;
-  assign bist_valid                        = {bist.aw_valid, bist.ar_valid};
-  assign bist_grant                        = {bist_aw_grant, bist_ar_grant};
-
-  // ==========================================================================
-  // Windows, drain and hold
-  // ==========================================================================
-  logic                                                                 bist_outstanding;
-  logic                                                                 drain_busy;
-  logic    [WINDOWS-1:0]                                                held;
-  window_t [WINDOWS-1:0]                                                held_windows;
-  logic    [WINDOWS-1:0]                                                draining;
-  logic    [        1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count;
-  logic    [WINDOWS-1:0]                                                release_hold;
-
-  // A presented request counts as outstanding, so a hold is released only
-  // with no BIST request anywhere between the engine and the controller.
-  assign bist_outstanding = (bist_read_outstanding != '0) || (bist_write_outstanding != '0)
-      || bist.ar_valid || bist.aw_valid;
-
-  ow_share_win #(
-      .MISSION_LANES(MISSION_LANES),
-      .BIST_LANES   (BIST_LANES),
-      .CHANNELS     (2)
-  ) u_win (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .windows        (cfg.windows),
-      .commit         (cfg.window_commit),
-      .changed        (cfg.window_changed),
-      .added          (cfg.window_new),
-      .lane_rank      (fwdec.rank),
-      .lane_row       (fwdec.row),
-      .mission_closed (mission_closed),
-      .bist_valid     (bist_valid),
-      .bist_grant     (bist_grant),
-      .bist_decided   (bist_decided),
-      .bist_allowed   (bist_allowed),
-      .ar_outstanding (ar_outstanding),
-      .aw_outstanding (aw_outstanding),
-      .ar_forward     (ar_forward_grant),
-      .ar_forward_id  ({ar_head[PORT_CPU].id, ar_head[PORT_TM].id}),
-      .aw_forward     (aw_forward_grant),
-      .aw_forward_id  ({aw_head[PORT_CPU].id, aw_head[PORT_TM].id}),
-      .r_done         (r_ctrl_done),
-      .r_done_id      (r_ctrl_done_id),
-      .b_done         (b_ctrl_done),
-      .b_done_id      (b_ctrl_done_id),
-      .bist_busy      (bist_outstanding),
-      .engine_idle    (run.engine_idle),
-      .windows_busy   (run.windows_busy),
-      .soft_reset     (ctl.soft_reset),
-      .soft_reset_busy(ctl.soft_reset_busy),
-      .drain_busy     (drain_busy),
-      .held           (held),
-      .held_windows   (held_windows),
-      .draining       (draining),
-      .drain_count    (drain_count),
-      .release_hold   (release_hold)
+  ow_share_online #(
+      .BUCKET_W(BUCKET_W)
+  ) u_online (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .offline             (offline),
+      .windows             (cfg.windows),
+      .window_commit       (cfg.window_commit),
+      .window_changed      (cfg.window_changed),
+      .window_new          (cfg.window_new),
+      .share               (cfg.share),
+      .run_active          (run.run_active),
+      .engine_idle         (run.engine_idle),
+      .windows_busy        (run.windows_busy),
+      .soft_reset          (ctl.soft_reset),
+      .soft_reset_busy     (ctl.soft_reset_busy),
+      .fwdec               (fwdec),
+      .ar_valid            (ar_valid),
+      .ar_head             (ar_head),
+      .aw_valid            (aw_valid),
+      .aw_head             (aw_head),
+      .r_local_room        (r_local_room),
+      .b_local_room        (b_local_room),
+      .ar_refuse           (ar_refuse),
+      .aw_refuse           (aw_refuse),
+      .ar_forward_grant    (ar_forward_grant),
+      .ar_local_grant      (ar_local_grant),
+      .aw_forward_grant    (aw_forward_grant),
+      .aw_local_grant      (aw_local_grant),
+      .ar_outstanding      (ar_outstanding),
+      .aw_outstanding      (aw_outstanding),
+      .r_ctrl_done         (r_ctrl_done),
+      .r_ctrl_done_id      (r_ctrl_done_id),
+      .b_ctrl_done         (b_ctrl_done),
+      .b_ctrl_done_id      (b_ctrl_done_id),
+      .bist_ar_valid       (bist.ar_valid),
+      .bist_ar_addr        (bist.ar_addr),
+      .bist_aw_valid       (bist.aw_valid),
+      .bist_aw_addr        (bist.aw_addr),
+      .bist_ar_grant       (bist_ar_grant),
+      .bist_aw_grant       (bist_aw_grant),
+      .ar_bist_eligible    (ar_bist_eligible),
+      .bist_ids_outstanding((bist_read_outstanding != '0) || (bist_write_outstanding != '0)),
+      .bist_flush          (bist_flush),
+      .bist_ar_allowed     (bist_ar_allowed),
+      .bist_aw_allowed     (bist_aw_allowed),
+      .bist_outstanding    (bist_outstanding),
+      .ddr_w_beat          (ddr.wvalid && ddr.wready),
+      .ddr_r_beat          (ddr.rvalid && ddr.rready),
+      .violation_count     (violation_count),
+      .violation_addr      (violation_addr),
+      .violation_event     (violation_event),
+      .outside_event       (outside_event),
+      .drain_busy          (drain_busy),
+      .held                (held),
+      .held_windows        (held_windows),
+      .draining            (draining),
+      .drain_count         (drain_count),
+      .release_hold        (release_hold),
+      .bist_decided        (bist_decided),
+      .mission_waits       (mission_waits),
+      .bucket_level        (bucket_level)
   );
 
   assign ctl.drain_busy       = drain_busy;
   assign run.drain_busy       = drain_busy;
   assign ctl.windows_closed   = held;
   assign ctl.bist_outstanding = bist_outstanding;
+  assign ctl.violation_count  = violation_count;
+  assign ctl.ev_violation     = violation_event;
+  assign ctl.violation_addr   = violation_addr;
+  assign ctl.ev_outside       = outside_event;
 
   // ==========================================================================
-  // Firewall
+  // Stray count, offline drain and fatal errors
   // ==========================================================================
-  // Offline refuses every fragment. Online, a fragment is refused when its
-  // head lies in a closed window in the cycle of its grant.
-  for (genvar p = 0; p < PORTS; p++) begin : g_firewall
-    assign ar_refuse[p] = offline || mission_closed[2*p];
-    assign aw_refuse[p] = offline || mission_closed[2*p+1];
-  end
+  logic [31:0] stray_count;
+  logic        stray_event;
+  logic        mission_drained;
 
-  // Violations, AR before AW for the address
-  logic                  ar_violation;
-  logic                  aw_violation;
-  logic [          31:0] violation_count;
-  logic [          31:0] violation_plus_one;
-  logic [          31:0] violation_plus_two;
-  logic                  violation_event;
-  logic [AXI_ADDR_W-1:0] violation_addr;
-  logic [AXI_ADDR_W-1:0] ar_local_addr;
-  logic [AXI_ADDR_W-1:0] aw_local_addr;
-
-  assign ar_violation = !offline && (ar_local_grant != '0);
-  assign aw_violation = !offline && (aw_local_grant != '0);
-  assign ar_local_addr = ar_local_grant[PORT_CPU] ? ar_head[PORT_CPU].addr : ar_head[PORT_TM].addr;
-  assign aw_local_addr = aw_local_grant[PORT_CPU] ? aw_head[PORT_CPU].addr : aw_head[PORT_TM].addr;
-
-  assign violation_plus_one = (violation_count == '1) ? '1 : (violation_count + 32'd1);
-  assign violation_plus_two = (violation_count >= 32'hFFFF_FFFE) ? '1 : (violation_count + 32'd2);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      violation_count <= '0;
-      violation_event <= 1'b0;
-      violation_addr  <= '0;
-    end else begin
-      violation_event <= ar_violation || aw_violation;
-      if (ar_violation && aw_violation) begin
-        violation_count <= violation_plus_two;
-      end else if (ar_violation || aw_violation) begin
-        violation_count <= violation_plus_one;
-      end
-      if (ar_violation) begin
-        violation_addr <= ar_local_addr;
-      end else if (aw_violation) begin
-        violation_addr <= aw_local_addr;
-      end
-    end
-  end
-
-  assign ctl.violation_count = violation_count;
-  assign ctl.ev_violation    = violation_event;
-  assign ctl.violation_addr  = violation_addr;
-
-  // ==========================================================================
-  // Token bucket
-  // ==========================================================================
-  // A head held by its own port does not wait: no W beat yet (aw_valid low)
-  // or its local responder full. A head at its ID limit does wait, because
-  // only responses the controller owes hold it.
-  localparam int unsigned BUCKET_W = 12;
-  localparam int unsigned BUCKET_FRACTION_W = 8;
-
-  logic                one_token;
-  logic                two_tokens;
-  logic [BUCKET_W-1:0] bucket_level;
-  logic [   PORTS-1:0] ar_waits;
-  logic [   PORTS-1:0] aw_waits;
-  logic                mission_waits;
-
-  for (genvar p = 0; p < PORTS; p++) begin : g_waits
-    assign ar_waits[p] = ar_valid[p] && !(ar_refuse[p] && !r_local_room[p]);
-    assign aw_waits[p] = aw_valid[p] && !(aw_refuse[p] && !b_local_room[p]);
-  end
-
-  assign mission_waits = (ar_waits != '0) || (aw_waits != '0);
-
-  ow_share_bucket #(
-      .LEVEL_W   (BUCKET_W),
-      .FRACTION_W(BUCKET_FRACTION_W)
-  ) u_bucket (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (ctl.soft_reset),
-      .share        (cfg.share),
-      .w_beat       (ddr.wvalid && ddr.wready),
-      .r_beat       (ddr.rvalid && ddr.rready),
-      .mission_waits(mission_waits),
-      .ar_spend     (bist_ar_grant && !offline),
-      .aw_spend     (bist_aw_grant && !offline),
-      .one_token    (one_token),
-      .two_tokens   (two_tokens),
-      .level        (bucket_level)
+  ow_share_status u_status (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .offline        (offline),
+      .ar_idle        (ar_idle),
+      .aw_idle        (aw_idle),
+      .r_stray        (r_stray),
+      .b_stray        (b_stray),
+      .outside_event  (outside_event),
+      .stray_count    (stray_count),
+      .stray_event    (stray_event),
+      .mission_drained(mission_drained),
+      .fatal          (run.fatal),
+      .fatal_code     (run.fatal_code)
   );
 
-  // ==========================================================================
-  // BIST window check
-  // ==========================================================================
-  // A BIST request may be granted online once its lane has decided it lies
-  // in the BIST set and a token is there. With less than two tokens an
-  // eligible BIST read keeps the BIST write out of AW arbitration, so a
-  // waiting mission fragment takes that AW grant.
-  logic ar_outside;
-  logic aw_outside;
-  logic outside_event;
-
-  assign bist_ar_allowed = offline ? (bist_base && run.run_active)
-      : (bist_base && bist_decided[BIST_AR] && bist_allowed[BIST_AR] && one_token);
-  assign bist_aw_allowed = offline ? (bist_base && run.run_active)
-      : (bist_base && bist_decided[BIST_AW] && bist_allowed[BIST_AW] && one_token
-         && (two_tokens || !ar_bist_eligible));
-
-  assign ar_outside = !offline && bist_base && bist.ar_valid
-      && bist_decided[BIST_AR] && !bist_allowed[BIST_AR];
-  assign aw_outside = !offline && bist_base && bist.aw_valid
-      && bist_decided[BIST_AW] && !bist_allowed[BIST_AW];
-
-  // The BIST stays stopped until a reset clears the engine, so one request
-  // outside raises one event.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bist_stopped  <= 1'b0;
-      outside_event <= 1'b0;
-    end else begin
-      bist_stopped  <= !ctl.soft_reset && (bist_stopped || ar_outside || aw_outside);
-      outside_event <= ar_outside || aw_outside;
-    end
-  end
-
-  assign ctl.ev_outside = outside_event;
-
-  // ==========================================================================
-  // Fatal errors
-  // ==========================================================================
-  assign run.fatal = stray_event || outside_event;
-
-  always_comb begin
-    if (outside_event) begin
-      run.fatal_code = ERR_OUTSIDE;
-    end else if (stray_event) begin
-      run.fatal_code = ERR_STRAY;
-    end else begin
-      run.fatal_code = ERR_NONE;
-    end
-  end
+  assign ctl.stray_count     = stray_count;
+  assign ctl.ev_stray        = stray_event;
+  assign run.mission_drained = mission_drained;
 
 endmodule

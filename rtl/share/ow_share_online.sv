@@ -1,0 +1,282 @@
+// ============================================================================
+// ow_share_online.sv : window firewall, BIST window check and token bucket
+// ============================================================================
+
+module ow_share_online
+  import ow_pkg::*;
+  import ow_share_pkg::*;
+#(
+    parameter int unsigned BUCKET_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic offline,
+
+    // Configuration and run control
+    input window_t [WINDOWS-1:0] windows,
+    input logic                  window_commit,
+    input logic    [WINDOWS-1:0] window_changed,
+    input logic    [WINDOWS-1:0] window_new,
+    input logic    [SHARE_W-1:0] share,
+    input logic                  run_active,
+    input logic                  engine_idle,
+    input logic    [WINDOWS-1:0] windows_busy,
+    input logic                  soft_reset,
+    input logic                  soft_reset_busy,
+
+    // Address decode
+    ow_fwdec_if.share fwdec,
+
+    // Mission heads and their grants
+    input  logic         [PORTS-1:0] ar_valid,
+    input  mission_req_t [PORTS-1:0] ar_head,
+    input  logic         [PORTS-1:0] aw_valid,
+    input  mission_req_t [PORTS-1:0] aw_head,
+    input  logic         [PORTS-1:0] r_local_room,
+    input  logic         [PORTS-1:0] b_local_room,
+    output logic         [PORTS-1:0] ar_refuse,
+    output logic         [PORTS-1:0] aw_refuse,
+    input  logic         [PORTS-1:0] ar_forward_grant,
+    input  logic         [PORTS-1:0] ar_local_grant,
+    input  logic         [PORTS-1:0] aw_forward_grant,
+    input  logic         [PORTS-1:0] aw_local_grant,
+
+    // Forward counts and controller completions
+    input logic [PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_outstanding,
+    input logic [PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_outstanding,
+    input logic [PORTS-1:0]                                      r_ctrl_done,
+    input logic [PORTS-1:0][MISSION_ID_W-1:0]                    r_ctrl_done_id,
+    input logic [PORTS-1:0]                                      b_ctrl_done,
+    input logic [PORTS-1:0][MISSION_ID_W-1:0]                    b_ctrl_done_id,
+
+    // BIST requests, grants and IDs
+    input  logic                  bist_ar_valid,
+    input  logic [AXI_ADDR_W-1:0] bist_ar_addr,
+    input  logic                  bist_aw_valid,
+    input  logic [AXI_ADDR_W-1:0] bist_aw_addr,
+    input  logic                  bist_ar_grant,
+    input  logic                  bist_aw_grant,
+    input  logic                  ar_bist_eligible,
+    input  logic                  bist_ids_outstanding,
+    input  logic                  bist_flush,
+    output logic                  bist_ar_allowed,
+    output logic                  bist_aw_allowed,
+    output logic                  bist_outstanding,
+
+    // Data beats at the controller
+    input logic ddr_w_beat,
+    input logic ddr_r_beat,
+
+    // Status
+    output logic [          31:0] violation_count,
+    output logic [AXI_ADDR_W-1:0] violation_addr,
+    output logic                  violation_event,
+    output logic                  outside_event,
+    output logic                  drain_busy,
+    output logic [   WINDOWS-1:0] held,
+
+    // Checker view
+    output window_t [ WINDOWS-1:0]                                                held_windows,
+    output logic    [ WINDOWS-1:0]                                                draining,
+    output logic    [         1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count,
+    output logic    [ WINDOWS-1:0]                                                release_hold,
+    output logic    [         1:0]                                                bist_decided,
+    output logic                                                                  mission_waits,
+    output logic    [BUCKET_W-1:0]                                                bucket_level
+);
+
+  // ==========================================================================
+  // Window decode lanes
+  // ==========================================================================
+  localparam int unsigned MISSION_LANES = 4;
+  localparam int unsigned BIST_LANES = 2;
+  localparam int unsigned BIST_AR = 0;
+  localparam int unsigned BIST_AW = 1;
+
+  logic [MISSION_LANES-1:0] mission_closed;
+  logic [   BIST_LANES-1:0] bist_valid;
+  logic [   BIST_LANES-1:0] bist_grant;
+  logic [   BIST_LANES-1:0] bist_allowed;
+
+  // Lanes 2p and 2p+1 carry the AR and AW heads of port p, lanes 4 and 5
+  // the BIST requests
+  for (genvar p = 0; p < PORTS; p++) begin : g_lane
+    assign fwdec.addr[2*p]   = ar_head[p].addr;
+    assign fwdec.addr[2*p+1] = aw_head[p].addr;
+  end
+
+  assign fwdec.addr[MISSION_LANES+BIST_AR] = bist_ar_addr;
+  assign fwdec.addr[MISSION_LANES+BIST_AW] = bist_aw_addr;
+  assign bist_valid                        = {bist_aw_valid, bist_ar_valid};
+  assign bist_grant                        = {bist_aw_grant, bist_ar_grant};
+
+  // ==========================================================================
+  // Windows, drain and hold
+  // ==========================================================================
+  // A presented request counts as outstanding, so a hold is released only
+  // with no BIST request anywhere between the engine and the controller.
+  assign bist_outstanding                  = bist_ids_outstanding || bist_ar_valid || bist_aw_valid;
+
+  ow_share_win #(
+      .MISSION_LANES(MISSION_LANES),
+      .BIST_LANES   (BIST_LANES),
+      .CHANNELS     (2)
+  ) u_win (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .windows        (windows),
+      .commit         (window_commit),
+      .changed        (window_changed),
+      .added          (window_new),
+      .lane_rank      (fwdec.rank),
+      .lane_row       (fwdec.row),
+      .mission_closed (mission_closed),
+      .bist_valid     (bist_valid),
+      .bist_grant     (bist_grant),
+      .bist_decided   (bist_decided),
+      .bist_allowed   (bist_allowed),
+      .ar_outstanding (ar_outstanding),
+      .aw_outstanding (aw_outstanding),
+      .ar_forward     (ar_forward_grant),
+      .ar_forward_id  ({ar_head[PORT_CPU].id, ar_head[PORT_TM].id}),
+      .aw_forward     (aw_forward_grant),
+      .aw_forward_id  ({aw_head[PORT_CPU].id, aw_head[PORT_TM].id}),
+      .r_done         (r_ctrl_done),
+      .r_done_id      (r_ctrl_done_id),
+      .b_done         (b_ctrl_done),
+      .b_done_id      (b_ctrl_done_id),
+      .bist_busy      (bist_outstanding),
+      .engine_idle    (engine_idle),
+      .windows_busy   (windows_busy),
+      .soft_reset     (soft_reset),
+      .soft_reset_busy(soft_reset_busy),
+      .drain_busy     (drain_busy),
+      .held           (held),
+      .held_windows   (held_windows),
+      .draining       (draining),
+      .drain_count    (drain_count),
+      .release_hold   (release_hold)
+  );
+
+  // ==========================================================================
+  // Firewall
+  // ==========================================================================
+  // Offline refuses every fragment. Online, a fragment is refused when its
+  // head lies in a closed window in the cycle of its grant.
+  for (genvar p = 0; p < PORTS; p++) begin : g_firewall
+    assign ar_refuse[p] = offline || mission_closed[2*p];
+    assign aw_refuse[p] = offline || mission_closed[2*p+1];
+  end
+
+  // Violations, AR before AW for the address
+  logic                  ar_violation;
+  logic                  aw_violation;
+  logic [          31:0] violation_plus_one;
+  logic [          31:0] violation_plus_two;
+  logic [AXI_ADDR_W-1:0] ar_local_addr;
+  logic [AXI_ADDR_W-1:0] aw_local_addr;
+
+  assign ar_violation = !offline && (ar_local_grant != '0);
+  assign aw_violation = !offline && (aw_local_grant != '0);
+  assign ar_local_addr = ar_local_grant[PORT_CPU] ? ar_head[PORT_CPU].addr : ar_head[PORT_TM].addr;
+  assign aw_local_addr = aw_local_grant[PORT_CPU] ? aw_head[PORT_CPU].addr : aw_head[PORT_TM].addr;
+
+  assign violation_plus_one = (violation_count == '1) ? '1 : (violation_count + 32'd1);
+  assign violation_plus_two = (violation_count >= 32'hFFFF_FFFE) ? '1 : (violation_count + 32'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      violation_count <= '0;
+      violation_event <= 1'b0;
+      violation_addr  <= '0;
+    end else begin
+      violation_event <= ar_violation || aw_violation;
+      if (ar_violation && aw_violation) begin
+        violation_count <= violation_plus_two;
+      end else if (ar_violation || aw_violation) begin
+        violation_count <= violation_plus_one;
+      end
+      if (ar_violation) begin
+        violation_addr <= ar_local_addr;
+      end else if (aw_violation) begin
+        violation_addr <= aw_local_addr;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Token bucket
+  // ==========================================================================
+  // A head held by its own port does not wait: no W beat yet (aw_valid low)
+  // or its local responder full. A head at its ID limit does wait, because
+  // only responses the controller owes hold it.
+  localparam int unsigned BUCKET_FRACTION_W = 8;
+
+  logic             one_token;
+  logic             two_tokens;
+  logic [PORTS-1:0] ar_waits;
+  logic [PORTS-1:0] aw_waits;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_waits
+    assign ar_waits[p] = ar_valid[p] && !(ar_refuse[p] && !r_local_room[p]);
+    assign aw_waits[p] = aw_valid[p] && !(aw_refuse[p] && !b_local_room[p]);
+  end
+
+  assign mission_waits = (ar_waits != '0) || (aw_waits != '0);
+
+  ow_share_bucket #(
+      .LEVEL_W   (BUCKET_W),
+      .FRACTION_W(BUCKET_FRACTION_W)
+  ) u_bucket (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (soft_reset),
+      .share        (share),
+      .w_beat       (ddr_w_beat),
+      .r_beat       (ddr_r_beat),
+      .mission_waits(mission_waits),
+      .ar_spend     (bist_ar_grant && !offline),
+      .aw_spend     (bist_aw_grant && !offline),
+      .one_token    (one_token),
+      .two_tokens   (two_tokens),
+      .level        (bucket_level)
+  );
+
+  // ==========================================================================
+  // BIST window check
+  // ==========================================================================
+  // A BIST request may be granted online once its lane has decided it lies
+  // in the BIST set and a token is there. With less than two tokens an
+  // eligible BIST read keeps the BIST write out of AW arbitration, so a
+  // waiting mission fragment takes that AW grant.
+  logic bist_base;
+  logic bist_stopped;
+  logic ar_outside;
+  logic aw_outside;
+
+  assign bist_base = rst_n && !bist_flush && !bist_stopped;
+
+  assign bist_ar_allowed = offline ? (bist_base && run_active)
+      : (bist_base && bist_decided[BIST_AR] && bist_allowed[BIST_AR] && one_token);
+  assign bist_aw_allowed = offline ? (bist_base && run_active)
+      : (bist_base && bist_decided[BIST_AW] && bist_allowed[BIST_AW] && one_token
+         && (two_tokens || !ar_bist_eligible));
+
+  assign ar_outside = !offline && bist_base && bist_ar_valid
+      && bist_decided[BIST_AR] && !bist_allowed[BIST_AR];
+  assign aw_outside = !offline && bist_base && bist_aw_valid
+      && bist_decided[BIST_AW] && !bist_allowed[BIST_AW];
+
+  // The BIST stays stopped until a reset clears the engine, so one request
+  // outside raises one event.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bist_stopped  <= 1'b0;
+      outside_event <= 1'b0;
+    end else begin
+      bist_stopped  <= !soft_reset && (bist_stopped || ar_outside || aw_outside);
+      outside_event <= ar_outside || aw_outside;
+    end
+  end
+
+endmodule
