@@ -475,8 +475,11 @@ aborted. ABORT while not busy has no effect.
 7.3 Fatal errors
 ----------------
 
-A response with an unused source or an ID that is not outstanding, or a BIST
-request outside the closed windows, is a fatal error. The BIST stops at once
+A response with an unused source or an ID that is not outstanding at the
+controller, or a BIST request outside the closed windows, is a fatal error. A
+BIST ID is outstanding at the controller from the grant of its request until
+its response, so a response to a request that is still waiting for its grant
+is stray. The BIST stops at once
 without waiting for responses, STATE becomes fatal and IRQ FATAL is raised.
 Only a soft reset or a block reset leaves the fatal state. A stray response is
 dropped and counted in STRAY_COUNT, once for every beat of a stray R burst,
@@ -512,8 +515,8 @@ set is active. Shadow writes
 after the commit never reach it. A further commit while a set is pending
 replaces the pending set, and a commit written in the cycle in which a
 pending set is taken for activation becomes the next pending set. A pending
-set can wait until the end of a run, because a held window is released only
-when the BIST is idle (rule 2).
+set waits only while a window that it changes is held, which lasts as long as
+BIST ops of that window remain (rule 2).
 
 A window *w* changes when the set becomes active if it was valid in the old
 active set and its valid bit, rank, first row or last row differs in the new
@@ -531,12 +534,19 @@ same clock edge as the new set.
    issues nothing into a new window while it drains: the sequencer starts no
    element or hammer while a drain is in progress. A drain that starts during
    a run leaves STATE at running.
-2. **Hold.** The old version of a changed window is held closed until no
-   BIST request is outstanding and the BIST engine holds no op waiting to
-   issue, whatever STATE is. A BIST request is outstanding from the cycle in
-   which the engine presents it until its response has returned. A held
-   window refuses mission requests and admits BIST requests like an active
-   window. WINDOW_STATUS[7:4] shows the held windows.
+2. **Hold.** The old version of a changed window is held closed while BIST
+   ops of that window remain, whatever STATE is. An op belongs to the
+   windows that hold the whole range of its element or hammer when it
+   starts, which are the windows in use of rule 3. A window's ops remain
+   from that start until the window is no longer in use and every op of it
+   has left the engine with its response returned. A window stays in use
+   after the run has ended (done, aborted, stopped or fatal) until every op
+   of the run has its response. After a soft reset every held window stays
+   held until STATUS.SRST_BUSY clears. Each window is released on its own,
+   in the first cycle in which no op of it remains, so a changed window that
+   is not in use is held for exactly one cycle. A held window refuses
+   mission requests and admits BIST requests like an active window.
+   WINDOW_STATUS[7:4] shows the held windows.
 3. **Window change.** A window is in use from the start of an element or
    hammer whose range lies in it until the next fenced pass boundary, ABORT
    or the end of the run. If a window in use changes while STATE is running
@@ -789,8 +799,8 @@ requests of different ports, or of different IDs, is free.
 AR and AW each have an arbiter between the BIST and the two mission ports.
 The mission ports share each arbiter by weighted round robin, a port taking
 up to its PORT_WEIGHT grants in a row while the other port waits. While a
-mission request waits on a channel the BIST is never granted twice in a row
-on that channel. A mission write takes part in AW arbitration once its first
+mission request takes part in arbitration on a channel the BIST is never
+granted twice in a row on that channel. A mission write takes part in AW arbitration once its first
 W beat is at the port.
 
 A mission fragment at the head of its port is granted within 12 cycles,
@@ -825,7 +835,7 @@ locked bursts and INCR bursts of one or two beats are sent whole as one
 fragment.
 
 Two beats is the largest fragment that lets a BIST element of one channel
-reach its share. While a mission fragment waits, the BIST takes at most one
+reach its share. While a mission fragment takes part in arbitration, the BIST takes at most one
 grant per mission grant on that channel, so with four-beat fragments and the
 mission beats split evenly between reads and writes a write-only element
 would be held to 1/9 of the beats.
@@ -856,12 +866,18 @@ from a bucket. The bucket has eight fraction bits and holds at most eight
 tokens. In every cycle it gains SHARE/256 of a token for each data beat that
 the controller accepts on W and for each data beat that it returns on R,
 from any source. In a cycle with no data beat on either channel it gains one
-whole token instead, but only when no mission fragment waits. A fragment
-waits when it is at the head of its port and takes part in arbitration, or
-is held only by the controller side (the controller stage or the write-order
-queue full). A fragment held by its own port (no W beat yet, its ID at the
-outstanding limit, or its local responder full) does not wait. A BIST grant
-needs a whole token. When the bucket holds less than two tokens and the BIST
+whole token instead, but only when no mission fragment holds back the refill.
+A fragment at the head of its port holds back the refill when it takes part
+in arbitration, or when it is held only by the controller side: the
+controller stage or the write-order queue full, or its ID at the outstanding
+limit while its port's response output on that channel holds no response
+that the initiator has not taken. A fragment held by its own port (no W beat
+yet, its local responder full, or its ID at the limit while the initiator
+leaves a response of that channel untaken) does not hold back the refill. A BIST grant
+needs a whole token. The BIST can be granted on one channel in consecutive
+cycles while tokens last, so with no mission traffic and SHARE 255 a
+read-only or a write-only element is accepted at about one burst a cycle.
+When the bucket holds less than two tokens and the BIST
 has a read request that may be granted, its write request does not take part
 in AW arbitration in that cycle, so AW grants a waiting mission fragment
 instead. The bucket is
@@ -875,4 +891,4 @@ reads and writes keeps the steps of one row in order (section 10.1), so walked
 with the column or the row fastest over a small window it can have too few
 requests ready to take its share. Walked with the bank group fastest it has
 16 row keys in flight. A mission fragment still never sees two BIST grants in a row on its
-channel while it waits.
+channel while it takes part in arbitration.
