@@ -1163,6 +1163,33 @@ async def share_unlimited_queue(dut):
 
 
 @cocotb.test()
+async def share_untaken_responses(dut):
+    """An initiator that leaves R untaken at its ID limit does not starve BIST writes."""
+    env = Env(dut, seed=43)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (4, 20)
+    env.ctrl.queue_limit = 1 << 30
+    master = env.masters[0]
+    master.ready_rate = 0.0
+    master.reads_planned = [burst(5, address(0, 2000 + k), 1) for k in range(80)]
+    await env.run(400)
+    if master.ar_current is None:
+        env.fail("read port not held at its ID limit")
+    env.bist.target = (1, 0, 1000)
+    env.bist.read_only = False
+    env.bist.rate = 1.0
+    start = len(env.bist.granted)
+    await env.run(2000)
+    writes = len(env.bist.granted) - start
+    dut._log.info("share_untaken_responses: %d BIST writes granted in 2000 cycles", writes)
+    if writes < 500:
+        env.fail(f"only {writes} BIST writes granted with R left untaken")
+    master.ready_rate = 1.0
+    await env.drain()
+    env.finish("share_untaken_responses")
+
+
+@cocotb.test()
 async def bucket_wait_bound(dut):
     """Wait bound with the BIST saturating at share 255/256 and 32/256."""
     env = Env(dut, seed=38)

@@ -110,7 +110,8 @@ module ow_share_chk
     // Token bucket
     input logic [BUCKET_W-1:0] bucket_level,
     input logic                ar_bist_eligible,
-    input logic                aw_bist_eligible
+    input logic                aw_bist_eligible,
+    input logic                refill_held
 );
 
   // Reset taken at the last edge. A one-cycle synchronous reset has already
@@ -457,6 +458,24 @@ module ow_share_chk
 
   assign bucket_spend = (BUCKET_W + 1)'(bist_ar_grant) * (BUCKET_W + 1)'(BUCKET_ONE)
       + (BUCKET_W + 1)'(bist_aw_grant) * (BUCKET_W + 1)'(BUCKET_ONE);
+
+  // Heads that hold back the idle refill, from the port signals
+  logic [PORTS-1:0] ar_holds_refill;
+  logic [PORTS-1:0] aw_holds_refill;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      ar_holds_refill[p] = ar_valid[p] && (ar_refuse[p] ? r_local_room[p] : 1'b1)
+          && (ar_seq_room[p] || !(port_rvalid[p] && !port_rready[p]));
+      aw_holds_refill[p] = aw_valid[p] && (aw_refuse[p] ? b_local_room[p] : 1'b1)
+          && (aw_seq_room[p] || !(port_bvalid[p] && !port_bready[p]));
+    end
+  end
+
+  a_refill_held :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      refill_held == ((ar_holds_refill != '0) || (aw_holds_refill != '0)))
+  else $error("refill held %b against the port heads", refill_held);
 
   a_bucket_max :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)

@@ -89,5 +89,6 @@ bind ow_share ow_share_chk u_share_chk (
     .aw_outstanding        (aw_outstanding),
     .bucket_level          (bucket_level),
     .ar_bist_eligible      (ar_bist_eligible),
-    .aw_bist_eligible      (aw_bist_eligible)
+    .aw_bist_eligible      (aw_bist_eligible),
+    .refill_held           (refill_held)
 );

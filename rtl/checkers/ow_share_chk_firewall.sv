@@ -60,7 +60,7 @@ module ow_share_chk_firewall
     input logic                  ddr_r_beat,
 
     // Token bucket
-    input logic                mission_waits,
+    input logic                refill_held,
     input logic [BUCKET_W-1:0] bucket_level
 );
 
@@ -279,7 +279,7 @@ module ow_share_chk_firewall
 
   always_comb begin
     model_gain = MODEL_W'(share) * (MODEL_W'(ddr_w_beat) + MODEL_W'(ddr_r_beat));
-    if (!ddr_w_beat && !ddr_r_beat && !mission_waits) begin
+    if (!ddr_w_beat && !ddr_r_beat && !refill_held) begin
       model_gain = TOKEN;
     end
     model_spend = offline ? '0 : ((bist_ar_grant ? TOKEN : '0) + (bist_aw_grant ? TOKEN : '0));
@@ -346,6 +346,6 @@ bind ow_share ow_share_chk_firewall u_share_chk_firewall (
     .ddr_awaddr      (ddr.awaddr),
     .ddr_w_beat      (ddr.wvalid && ddr.wready),
     .ddr_r_beat      (ddr.rvalid && ddr.rready),
-    .mission_waits   (mission_waits),
+    .refill_held     (refill_held),
     .bucket_level    (bucket_level)
 );

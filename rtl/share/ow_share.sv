@@ -613,12 +613,17 @@ module ow_share
   logic    [           1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count;
   logic    [   WINDOWS-1:0]                                                release_hold;
   logic    [           1:0]                                                bist_decided;
-  logic                                                                    mission_waits;
+  logic                                                                    refill_held;
+  logic    [     PORTS-1:0]                                                r_untaken;
+  logic    [     PORTS-1:0]                                                b_untaken;
   logic    [  BUCKET_W-1:0]                                                bucket_level;
   logic                                                                    outside_event;
   logic                                                                    violation_event;
   logic    [          31:0]                                                violation_count;
   logic    [AXI_ADDR_W-1:0]                                                violation_addr;
+
+  assign r_untaken = {cpu.rvalid && !cpu.rready, tm.rvalid && !tm.rready};
+  assign b_untaken = {cpu.bvalid && !cpu.bready, tm.bvalid && !tm.bready};
 
   ow_share_online #(
       .BUCKET_W(BUCKET_W)
@@ -641,8 +646,12 @@ module ow_share
       .ar_head             (ar_head),
       .aw_valid            (aw_valid),
       .aw_head             (aw_head),
+      .ar_seq_room         (ar_seq_room),
+      .aw_seq_room         (aw_seq_room),
       .r_local_room        (r_local_room),
       .b_local_room        (b_local_room),
+      .r_untaken           (r_untaken),
+      .b_untaken           (b_untaken),
       .ar_refuse           (ar_refuse),
       .aw_refuse           (aw_refuse),
       .ar_forward_grant    (ar_forward_grant),
@@ -680,7 +689,7 @@ module ow_share
       .drain_count         (drain_count),
       .release_hold        (release_hold),
       .bist_decided        (bist_decided),
-      .mission_waits       (mission_waits),
+      .refill_held         (refill_held),
       .bucket_level        (bucket_level)
   );
 

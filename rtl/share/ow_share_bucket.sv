@@ -15,10 +15,10 @@ module ow_share_bucket
 
     input logic [SHARE_W-1:0] share,
 
-    // Data beats at the controller and waiting mission heads
+    // Data beats at the controller and heads holding back the idle refill
     input logic w_beat,
     input logic r_beat,
-    input logic mission_waits,
+    input logic refill_held,
 
     // BIST grants of the cycle
     input logic ar_spend,
@@ -45,7 +45,7 @@ module ow_share_bucket
       gain = SUM_W'(share) << 1;
     end else if (w_beat || r_beat) begin
       gain = SUM_W'(share);
-    end else if (!mission_waits) begin
+    end else if (!refill_held) begin
       gain = ONE;
     end else begin
       gain = '0;

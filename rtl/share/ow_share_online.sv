@@ -32,8 +32,12 @@ module ow_share_online
     input  mission_req_t [PORTS-1:0] ar_head,
     input  logic         [PORTS-1:0] aw_valid,
     input  mission_req_t [PORTS-1:0] aw_head,
+    input  logic         [PORTS-1:0] ar_seq_room,
+    input  logic         [PORTS-1:0] aw_seq_room,
     input  logic         [PORTS-1:0] r_local_room,
     input  logic         [PORTS-1:0] b_local_room,
+    input  logic         [PORTS-1:0] r_untaken,
+    input  logic         [PORTS-1:0] b_untaken,
     output logic         [PORTS-1:0] ar_refuse,
     output logic         [PORTS-1:0] aw_refuse,
     input  logic         [PORTS-1:0] ar_forward_grant,
@@ -81,7 +85,7 @@ module ow_share_online
     output logic    [         1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count,
     output logic    [ WINDOWS-1:0]                                                release_hold,
     output logic    [         1:0]                                                bist_decided,
-    output logic                                                                  mission_waits,
+    output logic                                                                  refill_held,
     output logic    [BUCKET_W-1:0]                                                bucket_level
 );
 
@@ -207,39 +211,42 @@ module ow_share_online
   // ==========================================================================
   // Token bucket
   // ==========================================================================
-  // A head held by its own port does not wait: no W beat yet (aw_valid low)
-  // or its local responder full. A head at its ID limit does wait, because
-  // only responses the controller owes hold it.
+  // A head held by its own port does not hold back the idle refill: no W
+  // beat yet (aw_valid low) or its local responder full. A head at its ID
+  // limit holds it back only while the initiator takes the responses of that
+  // channel, so an initiator that stalls R or B cannot starve the BIST.
   localparam int unsigned BUCKET_FRACTION_W = 8;
 
   logic             one_token;
   logic             two_tokens;
-  logic [PORTS-1:0] ar_waits;
-  logic [PORTS-1:0] aw_waits;
+  logic [PORTS-1:0] ar_holds_refill;
+  logic [PORTS-1:0] aw_holds_refill;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_waits
-    assign ar_waits[p] = ar_valid[p] && !(ar_refuse[p] && !r_local_room[p]);
-    assign aw_waits[p] = aw_valid[p] && !(aw_refuse[p] && !b_local_room[p]);
+  for (genvar p = 0; p < PORTS; p++) begin : g_refill
+    assign ar_holds_refill[p] = ar_valid[p] && !(ar_refuse[p] && !r_local_room[p])
+        && (ar_seq_room[p] || !r_untaken[p]);
+    assign aw_holds_refill[p] = aw_valid[p] && !(aw_refuse[p] && !b_local_room[p])
+        && (aw_seq_room[p] || !b_untaken[p]);
   end
 
-  assign mission_waits = (ar_waits != '0) || (aw_waits != '0);
+  assign refill_held = (ar_holds_refill != '0) || (aw_holds_refill != '0);
 
   ow_share_bucket #(
       .LEVEL_W   (BUCKET_W),
       .FRACTION_W(BUCKET_FRACTION_W)
   ) u_bucket (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (soft_reset),
-      .share        (share),
-      .w_beat       (ddr_w_beat),
-      .r_beat       (ddr_r_beat),
-      .mission_waits(mission_waits),
-      .ar_spend     (bist_ar_grant && !offline),
-      .aw_spend     (bist_aw_grant && !offline),
-      .one_token    (one_token),
-      .two_tokens   (two_tokens),
-      .level        (bucket_level)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (soft_reset),
+      .share      (share),
+      .w_beat     (ddr_w_beat),
+      .r_beat     (ddr_r_beat),
+      .refill_held(refill_held),
+      .ar_spend   (bist_ar_grant && !offline),
+      .aw_spend   (bist_aw_grant && !offline),
+      .one_token  (one_token),
+      .two_tokens (two_tokens),
+      .level      (bucket_level)
   );
 
   // ==========================================================================
