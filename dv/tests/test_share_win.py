@@ -557,6 +557,7 @@ class Env:
         self.share_start = 0
         self.inflight = set()
         self.engine_auto = False
+        self.on_announce = None
 
     def unique_row(self):
         self.next_row = self.next_row + 1 if self.next_row < 0x1FFFF else 1000
@@ -607,6 +608,10 @@ class Env:
         if request["epoch"] != self.epoch or request.get("cut"):
             return {OKAY, DECERR}
         return {DECERR} if self.closed(request["addr"]) else {OKAY}
+
+    def bist_sent(self, addr):
+        """A BIST request for this address reached the controller."""
+        return any(e["id"] >> 7 == SRC_BIST and e["addr"] == addr for e in self.ctrl.accepted)
 
     def note_request(self, source, request):
         for fragment in fragments(request["addr"], request["len"]):
@@ -678,6 +683,8 @@ class Env:
             return
         self.announced = (self.pending, changed, added)
         self.pending = None
+        if self.on_announce is not None:
+            self.on_announce()
         dut.cfg_window_commit.value = 1
         dut.cfg_window_changed.value = changed
         dut.cfg_window_new.value = added
@@ -816,6 +823,12 @@ class Env:
 
 def burst(ident, addr, length):
     return {"id": ident, "addr": addr, "len": length}
+
+
+def bist_accepted(env, channel, first, last):
+    """BIST requests the controller took on a channel in cycles first to last."""
+    return sum(1 for e in env.ctrl.accepted if e["id"] >> 7 == SRC_BIST
+               and e["channel"] == channel and first < e["accepted"] <= last)
 
 
 def refused_fragments(requests):
@@ -1014,7 +1027,7 @@ async def hold_release(dut):
     probe = burst(4, address(0, 180), 0)
     env.masters[1].reads_planned.append(probe)
     await env.run(100)
-    if not any(addr == address(0, 170, 3) for _, addr, _ in env.bist.granted):
+    if not env.bist_sent(address(0, 170, 3)):
         env.fail("BIST write into the held window not granted")
     if probe.get("resps") != [DECERR]:
         env.fail(f"mission read of the held rows answered {probe.get('resps')}")
@@ -1050,7 +1063,7 @@ async def bist_outside(dut):
         await env.run(20)
         if env.outside_events != 1 or [code for _, code in env.fatal] != [ERR_OUTSIDE]:
             env.fail(f"{kind} outside: {env.outside_events} events, fatal {env.fatal}")
-        if any(a == addr for _, a, _ in env.bist.granted):
+        if env.bist_sent(addr):
             env.fail(f"BIST {kind} outside the windows was granted")
         env.soft_reset = 1
         await env.step()
@@ -1062,7 +1075,7 @@ async def bist_outside(dut):
     # Inside again after the soft reset
     env.bist.planned.append(("read", address(1, 12)))
     await env.run(40)
-    if not any(a == address(1, 12) for _, a, _ in env.bist.granted) or env.fatal:
+    if not env.bist_sent(address(1, 12)) or env.fatal:
         env.fail("BIST read inside the window after the soft reset not served")
 
     # A new window is outside the BIST set until its drain ends
@@ -1077,7 +1090,7 @@ async def bist_outside(dut):
     await env.run(20)
     if [code for _, code in env.fatal] != [ERR_OUTSIDE]:
         env.fail(f"BIST read into a draining window: fatal {env.fatal}")
-    if any(a == address(2, 40) for _, a, _ in env.bist.granted):
+    if env.bist_sent(address(2, 40)):
         env.fail("BIST read into a draining window granted")
     env.soft_reset = 1
     await env.step()
@@ -1178,9 +1191,9 @@ async def share_untaken_responses(dut):
     env.bist.target = (1, 0, 1000)
     env.bist.read_only = False
     env.bist.rate = 1.0
-    start = len(env.bist.granted)
+    start = env.cycle
     await env.run(2000)
-    writes = len(env.bist.granted) - start
+    writes = bist_accepted(env, "b", start, env.cycle)
     dut._log.info("share_untaken_responses: %d BIST writes granted in 2000 cycles", writes)
     if writes < 500:
         env.fail(f"only {writes} BIST writes granted with R left untaken")
@@ -1398,3 +1411,160 @@ async def hold_per_window(dut):
     if env.fatal:
         env.fail(f"fatal raised: {env.fatal}")
     env.finish("hold_per_window")
+
+
+@cocotb.test()
+async def bist_back_to_back(dut):
+    """One BIST channel granted on consecutive cycles online while tokens last."""
+    env = Env(dut, seed=44)
+    env.share = 255
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (10, 40)
+    env.bist.target = (1, 0, 1000)
+    env.bist.rate = 1.0
+    for channel, read_only in [("r", True), ("b", False)]:
+        env.bist.read_only = read_only
+        await env.run(300)
+        start = env.cycle
+        await env.run(2000)
+        rate = bist_accepted(env, channel, start, env.cycle) / 2000
+        dut._log.info("bist_back_to_back: %s BIST grants per cycle: %.3f",
+                      "AR" if read_only else "AW", rate)
+        if rate < 0.9:
+            env.fail(f"BIST {'AR' if read_only else 'AW'} at {rate:.3f} grants a cycle")
+        env.bist.rate = 0.0
+        await env.run(100)
+        env.bist.rate = 1.0
+    await env.drain()
+    if env.fatal:
+        env.fail(f"fatal raised: {env.fatal}")
+    env.finish("bist_back_to_back")
+
+
+@cocotb.test()
+async def stage_commit_remap(dut):
+    """BIST requests taken into the stage on and before the activation edge keep their window."""
+    env = Env(dut, seed=45)
+    await env.start(windows=[Window(0, 100, 199), Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (20, 40)
+
+    # A request taken on the activation edge of a set that moves its window
+    loaded = {}
+
+    def present():
+        loaded["cycle"] = env.cycle
+        env.bist.planned.append(("read", address(0, 150, 1)))
+    env.on_announce = present
+    await commit_now(env, [Window(0, 300, 399), Window(1, 0, 1000), None, None])
+    env.on_announce = None
+    await env.run(40)
+    taken = [c for kind, a, c in env.bist.granted if a == address(0, 150, 1)]
+    if taken != [loaded.get("cycle", -2) + 1]:
+        env.fail(f"request taken in cycle {taken}, the commit was announced in "
+                 f"{loaded.get('cycle')}")
+    if not env.bist_sent(address(0, 150, 1)):
+        env.fail("request taken on the activation edge not granted")
+    await env.run(100)
+
+    # A request waiting in the stage across the activation edge
+    env.ctrl.ready_rate["ar"] = 0.0
+    waiting = [address(1, 20 + k) for k in range(2)] + [address(1, 500)]
+    env.bist.planned += [("read", a) for a in waiting]
+    await env.run(20)
+    if len(env.bist.reads) != 3 or env.bist_sent(address(1, 500)):
+        env.fail(f"{len(env.bist.reads)} BIST reads taken before the commit, expected 3")
+    await commit_now(env, [Window(0, 300, 399), Window(1, 400, 600), None, None])
+    await env.run(5)
+    env.ctrl.ready_rate["ar"] = 1.0
+    await env.run(60)
+    for addr in waiting:
+        if not env.bist_sent(addr):
+            env.fail(f"BIST read 0x{addr:x} not granted after the commit")
+    await env.drain()
+    if env.fatal:
+        env.fail(f"fatal raised: {env.fatal}")
+    env.finish("stage_commit_remap")
+
+
+@cocotb.test()
+async def stage_outside(dut):
+    """A head outside the BIST set stops the BIST with a request queued behind it."""
+    env = Env(dut, seed=46)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (20, 40)
+    env.ctrl.ready_rate["ar"] = 0.0
+    inside = [address(1, 10), address(1, 11)]
+    outside = address(2, 10)
+    behind = address(1, 12)
+    env.bist.planned += [("read", a) for a in inside + [outside, behind]]
+    await env.run(30)
+    if len(env.bist.reads) != 4:
+        env.fail(f"{len(env.bist.reads)} BIST reads taken, expected 4")
+    if env.outside_events != 1 or [code for _, code in env.fatal] != [ERR_OUTSIDE]:
+        env.fail(f"outside head: {env.outside_events} events, fatal {env.fatal}")
+    env.ctrl.ready_rate["ar"] = 1.0
+    await env.run(200)
+    for addr in inside:
+        if not env.bist_sent(addr):
+            env.fail(f"BIST read 0x{addr:x} granted before the outside head not sent")
+    for addr in [outside, behind]:
+        if env.bist_sent(addr):
+            env.fail(f"BIST read 0x{addr:x} sent after the outside head")
+    if env.ctrl.bist_outstanding() or not value(dut.bist_outstanding):
+        env.fail("stage entries not counted as presented")
+    env.soft_reset = 1
+    await env.run(2)
+    env.bist.forget()
+    await env.run(10)
+    if value(dut.bist_outstanding):
+        env.fail("BIST still presented after the soft reset")
+    env.fatal = []
+    env.outside_events = 0
+    env.bist.planned.append(("read", address(1, 13)))
+    await env.run(60)
+    if not env.bist_sent(address(1, 13)) or env.fatal:
+        env.fail("BIST read after the soft reset not served")
+    await env.drain()
+    env.finish("stage_outside")
+
+
+@cocotb.test()
+async def stage_soft_reset_full(dut):
+    """Soft reset with the stage full: its requests are dropped, a push in the pulse cycle is refused."""
+    env = Env(dut, seed=47)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (20, 40)
+    env.ctrl.ready_rate["ar"] = 0.0
+    reads = [address(1, 30 + k) for k in range(5)]
+    env.bist.planned += [("read", a) for a in reads]
+    await env.run(30)
+    if len(env.bist.reads) != 4 or env.bist.ar_current is None:
+        env.fail(f"{len(env.bist.reads)} BIST reads taken with the stage full, expected 4")
+    if value(dut.bist_ar_ready):
+        env.fail("stage ready while full")
+    env.ctrl.ready_rate["ar"] = 1.0
+
+    # The fifth read is offered in the pulse cycle, when the stage drains too
+    env.soft_reset = 1
+    await env.step()
+    await env.step()
+    if len(env.bist.reads) != 4 or env.bist.ar_current is None:
+        env.fail("stage took a request in the soft reset cycle")
+    env.bist.forget()
+    cycles = 0
+    await env.step()
+    while value(dut.soft_reset_busy) and cycles < 1000:
+        await env.step()
+        cycles += 1
+    await env.run(20)
+    sent = [a for a in reads if env.bist_sent(a)]
+    if sent != reads[:2]:
+        env.fail(f"controller took {[hex(a) for a in sent]}, expected the two granted reads")
+    if value(dut.bist_outstanding) or value(dut.stray_count):
+        env.fail("BIST presented or stray responses after the soft reset")
+    env.bist.planned.append(("read", address(1, 40)))
+    await env.run(60)
+    if not env.bist_sent(address(1, 40)):
+        env.fail("BIST read after the soft reset not served")
+    await env.drain()
+    env.finish("stage_soft_reset_full")

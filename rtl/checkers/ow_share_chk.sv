@@ -100,7 +100,9 @@ module ow_share_chk
     input logic                                                                  bist_outstanding,
     input logic                                                                  bist_ar_valid,
     input logic                                                                  bist_aw_valid,
-    input logic    [        1:0]                                                 bist_decided,
+    input logic                                                                  stage_ar_valid,
+    input logic                                                                  stage_aw_valid,
+    input logic    [        1:0]                                                 stage_allowed,
     input logic    [  LANES-1:0][RANK_W-1:0]                                     lane_rank,
     input logic    [  LANES-1:0][ ROW_W-1:0]                                     lane_row,
 
@@ -295,40 +297,26 @@ module ow_share_chk
   // ==========================================================================
   // Firewall and BIST window check
   // ==========================================================================
-  // Rank and row of each lane against the windows of the cycle, computed
-  // here without the registered decisions of the unit.
-  localparam int unsigned LANE_BIST_AR = 4;
-  localparam int unsigned LANE_BIST_AW = 5;
+  // Rank and row of each mission lane against the windows of the cycle
+  localparam int unsigned MISSION_LANES = 4;
   localparam logic [BUCKET_W-1:0] BUCKET_ONE = BUCKET_W'(256);
   localparam logic [BUCKET_W-1:0] BUCKET_MAX = BUCKET_W'(2048);
 
-  logic    [  LANES-1:0] lane_closed;
-  logic    [  LANES-1:0] lane_bist_set;
-
-  logic [1:0] unused_bist_closed;
-  logic [3:0] unused_mission_set;
-
-  assign unused_bist_closed = lane_closed[LANE_BIST_AW:LANE_BIST_AR];
-  assign unused_mission_set = lane_bist_set[3:0];
+  logic [MISSION_LANES-1:0] lane_closed;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_closed[lane]   = 1'b0;
-      lane_bist_set[lane] = 1'b0;
+    for (int lane = 0; lane < MISSION_LANES; lane++) begin
+      lane_closed[lane] = 1'b0;
       for (int w = 0; w < WINDOWS; w++) begin
         if (windows[w].valid && (lane_rank[lane] == windows[w].rank)
             && (lane_row[lane] >= windows[w].row_first)
             && (lane_row[lane] <= windows[w].row_last)) begin
           lane_closed[lane] = 1'b1;
-          if (!draining[w]) begin
-            lane_bist_set[lane] = 1'b1;
-          end
         end
         if (held[w] && (lane_rank[lane] == held_windows[w].rank)
             && (lane_row[lane] >= held_windows[w].row_first)
             && (lane_row[lane] <= held_windows[w].row_last)) begin
-          lane_closed[lane]   = 1'b1;
-          lane_bist_set[lane] = 1'b1;
+          lane_closed[lane] = 1'b1;
         end
       end
     end
@@ -356,38 +344,17 @@ module ow_share_chk
     else $error("port %0d AW fragment refused outside every closed window", p);
   end
 
-  a_bist_ar_inside :
+  // A BIST grant takes the stage head, decided on its stored hits in the
+  // BIST set of the grant cycle
+  a_bist_ar_decided :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      !offline && bist_ar_grant |-> lane_bist_set[LANE_BIST_AR])
-  else $error("BIST AR forwarded outside the BIST set");
+      bist_ar_grant |-> stage_ar_valid && (offline || stage_allowed[0]))
+  else $error("BIST AR granted with no head in the BIST set");
 
-  a_bist_aw_inside :
+  a_bist_aw_decided :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      !offline && bist_aw_grant |-> lane_bist_set[LANE_BIST_AW])
-  else $error("BIST AW forwarded outside the BIST set");
-
-  // A decided BIST lane keeps the rank and row it was decided on, because
-  // the request waits unchanged until its grant.
-  for (genvar lane = LANE_BIST_AR; lane < LANES; lane++) begin : g_lane
-    logic              request_valid;
-    logic [RANK_W-1:0] decided_rank;
-    logic [ ROW_W-1:0] decided_row;
-
-    assign request_valid = (lane == LANE_BIST_AR) ? bist_ar_valid : bist_aw_valid;
-
-    always_ff @(posedge clk) begin
-      if (request_valid) begin
-        decided_rank <= lane_rank[lane];
-        decided_row  <= lane_row[lane];
-      end
-    end
-
-    a_decision_current :
-    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-        bist_decided[lane-LANE_BIST_AR] && request_valid
-        |-> (lane_rank[lane] == decided_rank) && (lane_row[lane] == decided_row))
-    else $error("lane %0d granted on a decision for another row", lane);
-  end
+      bist_aw_grant |-> stage_aw_valid && (offline || stage_allowed[1]))
+  else $error("BIST AW granted with no head in the BIST set");
 
   // ==========================================================================
   // Hold and drain

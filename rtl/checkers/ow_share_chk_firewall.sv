@@ -43,9 +43,11 @@ module ow_share_chk_firewall
     input logic [AXI_ADDR_W-1:0] ar_grant_addr,
     input logic [AXI_ADDR_W-1:0] aw_grant_addr,
 
-    // BIST requests
+    // BIST requests at the stage input
     input logic bist_ar_valid,
+    input logic bist_ar_ready,
     input logic bist_aw_valid,
+    input logic bist_aw_ready,
 
     // Controller
     input logic                  ddr_arvalid,
@@ -76,7 +78,6 @@ module ow_share_chk_firewall
   end
 
   localparam int unsigned LANE_BIST_AR = 4;
-  localparam int unsigned LANE_BIST_AW = 5;
   localparam int unsigned STAGE_DEPTH = 2;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned MODEL_W = BUCKET_W + 4;
@@ -150,41 +151,108 @@ module ow_share_chk_firewall
   // ==========================================================================
   // Lane verdicts
   // ==========================================================================
+  function automatic logic in_bist_set(input logic [RANK_W-1:0] rank, input logic [ROW_W-1:0] row);
+    logic in_set;
+
+    in_set = 1'b0;
+    for (int w = 0; w < WINDOWS; w++) begin
+      if (windows[w].valid && !model_draining[w] && (rank == windows[w].rank)
+          && (row >= windows[w].row_first) && (row <= windows[w].row_last)) begin
+        in_set = 1'b1;
+      end
+      if (model_held[w] && (rank == model_held_windows[w].rank)
+          && (row >= model_held_windows[w].row_first)
+          && (row <= model_held_windows[w].row_last)) begin
+        in_set = 1'b1;
+      end
+    end
+    return in_set;
+  endfunction
+
   logic [LANES-1:0] lane_closed;
-  logic [LANES-1:0] lane_bist_set;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_closed[lane]   = 1'b0;
-      lane_bist_set[lane] = 1'b0;
+      lane_closed[lane] = 1'b0;
       for (int w = 0; w < WINDOWS; w++) begin
         if (windows[w].valid && (lane_rank[lane] == windows[w].rank)
             && (lane_row[lane] >= windows[w].row_first)
             && (lane_row[lane] <= windows[w].row_last)) begin
           lane_closed[lane] = 1'b1;
-          if (!model_draining[w]) begin
-            lane_bist_set[lane] = 1'b1;
-          end
         end
         if (model_held[w] && (lane_rank[lane] == model_held_windows[w].rank)
             && (lane_row[lane] >= model_held_windows[w].row_first)
             && (lane_row[lane] <= model_held_windows[w].row_last)) begin
-          lane_closed[lane]   = 1'b1;
-          lane_bist_set[lane] = 1'b1;
+          lane_closed[lane] = 1'b1;
         end
       end
     end
   end
 
-  a_bist_ar_in_set :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      !offline && bist_ar_grant |-> lane_bist_set[LANE_BIST_AR])
-  else $error("BIST AR granted outside the modelled BIST set");
+  // ==========================================================================
+  // BIST request stage
+  // ==========================================================================
+  // Rank and row of each request taken into the stage, from its lane in the
+  // cycle it is taken. A grant takes the oldest, which must lie in the BIST
+  // set of the grant cycle. The soft reset empties the stage.
+  for (genvar c = 0; c < 2; c++) begin : g_bist_stage
+    logic                                         load;
+    logic                                         grant;
+    logic [          STAGE_DEPTH-1:0][RANK_W-1:0] entry_rank;
+    logic [          STAGE_DEPTH-1:0][ ROW_W-1:0] entry_row;
+    logic [$clog2(STAGE_DEPTH+1)-1:0]             count;
 
-  a_bist_aw_in_set :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      !offline && bist_aw_grant |-> lane_bist_set[LANE_BIST_AW])
-  else $error("BIST AW granted outside the modelled BIST set");
+    if (c == 0) begin : g_read
+      assign load  = bist_ar_valid && bist_ar_ready;
+      assign grant = bist_ar_grant;
+    end else begin : g_write
+      assign load  = bist_aw_valid && bist_aw_ready;
+      assign grant = bist_aw_grant;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || soft_reset) begin
+        count <= '0;
+      end else begin
+        count <= count + ($clog2(STAGE_DEPTH + 1))'(load) - ($clog2(STAGE_DEPTH + 1))'(grant);
+      end
+      if (grant) begin
+        entry_rank[0] <= entry_rank[1];
+        entry_row[0]  <= entry_row[1];
+      end
+      if (load) begin
+        entry_rank[32'(count)-32'(grant)] <= lane_rank[LANE_BIST_AR+c];
+        entry_row[32'(count)-32'(grant)]  <= lane_row[LANE_BIST_AR+c];
+      end
+    end
+
+    a_stage_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        32'(count) <= STAGE_DEPTH)
+    else $error("BIST stage %0d holds %0d requests", c, count);
+
+    a_no_load_in_soft_reset :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        soft_reset |-> !load)
+    else $error("BIST stage %0d took a request in the soft reset cycle", c);
+
+    a_grant_from_stage :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        grant |-> count != '0)
+    else $error("BIST channel %0d granted with its stage empty", c);
+
+    a_bist_in_set :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        !offline && grant |-> in_bist_set(
+        entry_rank[0], entry_row[0]
+    ))
+    else $error("BIST channel %0d granted outside the modelled BIST set", c);
+
+    a_presented :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        (count != '0) |-> bist_outstanding)
+    else $error("BIST request in stage %0d with no BIST presented", c);
+  end
 
   // ==========================================================================
   // Controller stage
@@ -335,7 +403,9 @@ bind ow_share ow_share_chk_firewall u_share_chk_firewall (
     .ar_grant_addr   (u_ar.grant_req.addr),
     .aw_grant_addr   (u_aw.grant_req.addr),
     .bist_ar_valid   (bist.ar_valid),
+    .bist_ar_ready   (bist.ar_ready),
     .bist_aw_valid   (bist.aw_valid),
+    .bist_aw_ready   (bist.aw_ready),
     .ddr_arvalid     (ddr.arvalid),
     .ddr_arready     (ddr.arready),
     .ddr_arsrc       (ddr.arid[ow_pkg::DDR_ID_W-1-:ow_pkg::SRC_W]),

@@ -168,39 +168,43 @@ module ow_share
   // ==========================================================================
   // Tracking
   // ==========================================================================
-  logic [ READ_IDS-1:0]                                      bist_read_outstanding;
-  logic [WRITE_IDS-1:0]                                      bist_write_outstanding;
-  logic                                                      bist_ar_grant;
-  logic                                                      bist_aw_grant;
+  logic        [ READ_IDS-1:0]                                      bist_read_outstanding;
+  logic        [WRITE_IDS-1:0]                                      bist_write_outstanding;
+  logic                                                             bist_ar_grant;
+  logic                                                             bist_aw_grant;
+  logic                                                             stage_ar_valid;
+  bist_req_t                                                        stage_ar;
+  logic                                                             stage_aw_valid;
+  bist_write_t                                                      stage_aw;
 
   // Per port, R side then B side
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_room;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_forwarded;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_issue_seq;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_complete_seq;
-  logic [    PORTS-1:0]                                      ar_idle;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_room;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_forwarded;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_issue_seq;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_complete_seq;
-  logic [    PORTS-1:0]                                      aw_idle;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_outstanding;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_outstanding;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_complete_last;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    b_complete_last;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_room;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_forwarded;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_issue_seq;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_complete_seq;
+  logic        [    PORTS-1:0]                                      ar_idle;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_room;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_forwarded;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_issue_seq;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_complete_seq;
+  logic        [    PORTS-1:0]                                      aw_idle;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_outstanding;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_outstanding;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_complete_last;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    b_complete_last;
 
-  logic [    PORTS-1:0]                                      ar_forward_grant;
-  logic [    PORTS-1:0]                                      ar_local_grant;
-  logic [    PORTS-1:0]                                      aw_forward_grant;
-  logic [    PORTS-1:0]                                      aw_local_grant;
-  logic [    PORTS-1:0]                                      r_ctrl_done;
-  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    r_ctrl_done_id;
-  logic [    PORTS-1:0]                                      r_local_done;
-  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    r_local_done_id;
-  logic [    PORTS-1:0]                                      b_ctrl_done;
-  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    b_ctrl_done_id;
-  logic [    PORTS-1:0]                                      b_local_done;
-  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    b_local_done_id;
+  logic        [    PORTS-1:0]                                      ar_forward_grant;
+  logic        [    PORTS-1:0]                                      ar_local_grant;
+  logic        [    PORTS-1:0]                                      aw_forward_grant;
+  logic        [    PORTS-1:0]                                      aw_local_grant;
+  logic        [    PORTS-1:0]                                      r_ctrl_done;
+  logic        [    PORTS-1:0][MISSION_ID_W-1:0]                    r_ctrl_done_id;
+  logic        [    PORTS-1:0]                                      r_local_done;
+  logic        [    PORTS-1:0][MISSION_ID_W-1:0]                    r_local_done_id;
+  logic        [    PORTS-1:0]                                      b_ctrl_done;
+  logic        [    PORTS-1:0][MISSION_ID_W-1:0]                    b_ctrl_done_id;
+  logic        [    PORTS-1:0]                                      b_local_done;
+  logic        [    PORTS-1:0][MISSION_ID_W-1:0]                    b_local_done_id;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_track
     ow_share_track u_ar_track (
@@ -264,9 +268,9 @@ module ow_share
       .clk            (clk),
       .rst_n          (rst_n),
       .weight         (weight),
-      .bist_valid     (bist.ar_valid),
-      .bist_id        (bist.ar_id),
-      .bist_addr      (bist.ar_addr),
+      .bist_valid     (stage_ar_valid),
+      .bist_id        (stage_ar.id),
+      .bist_addr      (stage_ar.addr),
       .bist_allowed   (bist_ar_allowed),
       .bist_room      (1'b1),
       .mission_valid  (ar_valid),
@@ -286,20 +290,19 @@ module ow_share
       .last_bist      (ar_last_bist)
   );
 
-  assign ar_grant      = ar_forward_grant | ar_local_grant;
-  assign bist.ar_ready = bist_ar_grant;
+  assign ar_grant    = ar_forward_grant | ar_local_grant;
 
-  assign ddr.arvalid   = ddr_ar_valid && rst_n;
-  assign ddr.arid      = ddr_ar.id;
-  assign ddr.araddr    = ddr_ar.addr;
-  assign ddr.arlen     = ddr_ar.len;
-  assign ddr.arsize    = ddr_ar.size;
-  assign ddr.arburst   = ddr_ar.burst;
-  assign ddr.arlock    = ddr_ar.lock;
-  assign ddr.arcache   = ddr_ar.cache;
-  assign ddr.arprot    = ddr_ar.prot;
-  assign ddr.arqos     = ddr_ar.qos;
-  assign ddr.aruser    = ddr_ar.raw;
+  assign ddr.arvalid = ddr_ar_valid && rst_n;
+  assign ddr.arid    = ddr_ar.id;
+  assign ddr.araddr  = ddr_ar.addr;
+  assign ddr.arlen   = ddr_ar.len;
+  assign ddr.arsize  = ddr_ar.size;
+  assign ddr.arburst = ddr_ar.burst;
+  assign ddr.arlock  = ddr_ar.lock;
+  assign ddr.arcache = ddr_ar.cache;
+  assign ddr.arprot  = ddr_ar.prot;
+  assign ddr.arqos   = ddr_ar.qos;
+  assign ddr.aruser  = ddr_ar.raw;
 
   // ==========================================================================
   // Write requests
@@ -313,23 +316,11 @@ module ow_share
   logic     [         PORTS-1:0][LOCAL_SLOT_W-1:0] b_free_slot;
   ddr_req_t                                        ddr_aw;
   logic                                            ddr_aw_valid;
-  logic                                            bist_write_valid;
-  logic     [               1:0]                   bist_write_ready;
+
   logic                                            worder_room;
   logic                                            bist_data_room;
   logic     [WORDER_COUNT_W-1:0]                   worder_count;
   logic     [BIST_W_COUNT_W-1:0]                   bist_data_count;
-
-  // AW and W of a BIST write are taken in one cycle, so a soft reset never
-  // leaves a W beat owed to the controller.
-  ow_join #(
-      .INPUTS(2)
-  ) u_bist_write (
-      .in_valid ({bist.w_valid, bist.aw_valid}),
-      .in_ready (bist_write_ready),
-      .out_valid(bist_write_valid),
-      .out_ready(bist_aw_grant)
-  );
 
   for (genvar p = 0; p < PORTS; p++) begin : g_aw_room
     assign aw_seq_room[p] = aw_room[p][aw_head[p].id];
@@ -340,9 +331,9 @@ module ow_share
       .clk            (clk),
       .rst_n          (rst_n),
       .weight         (weight),
-      .bist_valid     (bist_write_valid),
-      .bist_id        (bist.aw_id),
-      .bist_addr      (bist.aw_addr),
+      .bist_valid     (stage_aw_valid),
+      .bist_id        (stage_aw.req.id),
+      .bist_addr      (stage_aw.req.addr),
       .bist_allowed   (bist_aw_allowed),
       .bist_room      (worder_room && bist_data_room),
       .mission_valid  (aw_valid),
@@ -362,27 +353,25 @@ module ow_share
       .last_bist      (aw_last_bist)
   );
 
-  assign aw_grant      = aw_forward_grant | aw_local_grant;
-  assign bist.aw_ready = bist_write_ready[0];
-  assign bist.w_ready  = bist_write_ready[1];
+  assign aw_grant    = aw_forward_grant | aw_local_grant;
 
-  assign ddr.awvalid   = ddr_aw_valid && rst_n;
-  assign ddr.awid      = ddr_aw.id;
-  assign ddr.awaddr    = ddr_aw.addr;
-  assign ddr.awlen     = ddr_aw.len;
-  assign ddr.awsize    = ddr_aw.size;
-  assign ddr.awburst   = ddr_aw.burst;
-  assign ddr.awlock    = ddr_aw.lock;
-  assign ddr.awcache   = ddr_aw.cache;
-  assign ddr.awprot    = ddr_aw.prot;
-  assign ddr.awqos     = ddr_aw.qos;
-  assign ddr.awuser    = ddr_aw.raw;
+  assign ddr.awvalid = ddr_aw_valid && rst_n;
+  assign ddr.awid    = ddr_aw.id;
+  assign ddr.awaddr  = ddr_aw.addr;
+  assign ddr.awlen   = ddr_aw.len;
+  assign ddr.awsize  = ddr_aw.size;
+  assign ddr.awburst = ddr_aw.burst;
+  assign ddr.awlock  = ddr_aw.lock;
+  assign ddr.awcache = ddr_aw.cache;
+  assign ddr.awprot  = ddr_aw.prot;
+  assign ddr.awqos   = ddr_aw.qos;
+  assign ddr.awuser  = ddr_aw.raw;
 
   // ==========================================================================
   // Write data
   // ==========================================================================
   worder_tag_t worder_tag;
-  bist_w_t     bist_w_in;
+
   logic        ddr_w_valid;
   ddr_w_t      ddr_w;
 
@@ -395,7 +384,7 @@ module ow_share
     end
   end
 
-  assign bist_w_in = '{data: bist.w_data, check: bist.w_check};
+
 
   ow_share_worder u_worder (
       .clk        (clk),
@@ -404,7 +393,7 @@ module ow_share
       .push_tag   (worder_tag),
       .room       (worder_room),
       .bist_push  (bist_aw_grant),
-      .bist_beat  (bist_w_in),
+      .bist_beat  (stage_aw.w),
       .bist_room  (bist_data_room),
       .port_valid (w_valid),
       .port_ready (w_ready),
@@ -571,9 +560,9 @@ module ow_share
       .rst_n            (rst_n),
       .soft_reset       (ctl.soft_reset),
       .ar_grant         (bist_ar_grant),
-      .ar_id            (bist.ar_id),
+      .ar_id            (stage_ar.id),
       .aw_grant         (bist_aw_grant),
-      .aw_id            (bist.aw_id),
+      .aw_id            (stage_aw.req.id),
       .r_deliver        (r_bist_deliver),
       .r_retire         (r_bist_retire),
       .r_id             (r_bist_id),
@@ -612,7 +601,7 @@ module ow_share
   logic    [   WINDOWS-1:0]                                                draining;
   logic    [           1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count;
   logic    [   WINDOWS-1:0]                                                release_hold;
-  logic    [           1:0]                                                bist_decided;
+  logic    [           1:0]                                                stage_allowed;
   logic                                                                    refill_held;
   logic    [     PORTS-1:0]                                                r_untaken;
   logic    [     PORTS-1:0]                                                b_untaken;
@@ -665,9 +654,18 @@ module ow_share
       .b_ctrl_done         (b_ctrl_done),
       .b_ctrl_done_id      (b_ctrl_done_id),
       .bist_ar_valid       (bist.ar_valid),
-      .bist_ar_addr        (bist.ar_addr),
+      .bist_ar_ready       (bist.ar_ready),
+      .bist_ar             ('{id: bist.ar_id, addr: bist.ar_addr}),
       .bist_aw_valid       (bist.aw_valid),
-      .bist_aw_addr        (bist.aw_addr),
+      .bist_aw_ready       (bist.aw_ready),
+      .bist_aw             ('{id: bist.aw_id, addr: bist.aw_addr}),
+      .bist_w_valid        (bist.w_valid),
+      .bist_w_ready        (bist.w_ready),
+      .bist_w              ('{data: bist.w_data, check: bist.w_check}),
+      .stage_ar_valid      (stage_ar_valid),
+      .stage_ar            (stage_ar),
+      .stage_aw_valid      (stage_aw_valid),
+      .stage_aw            (stage_aw),
       .bist_ar_grant       (bist_ar_grant),
       .bist_aw_grant       (bist_aw_grant),
       .ar_bist_eligible    (ar_bist_eligible),
@@ -688,7 +686,7 @@ module ow_share
       .draining            (draining),
       .drain_count         (drain_count),
       .release_hold        (release_hold),
-      .bist_decided        (bist_decided),
+      .stage_allowed       (stage_allowed),
       .refill_held         (refill_held),
       .bucket_level        (bucket_level)
   );

@@ -53,19 +53,32 @@ module ow_share_online
     input logic [PORTS-1:0]                                      b_ctrl_done,
     input logic [PORTS-1:0][MISSION_ID_W-1:0]                    b_ctrl_done_id,
 
-    // BIST requests, grants and IDs
-    input  logic                  bist_ar_valid,
-    input  logic [AXI_ADDR_W-1:0] bist_ar_addr,
-    input  logic                  bist_aw_valid,
-    input  logic [AXI_ADDR_W-1:0] bist_aw_addr,
-    input  logic                  bist_ar_grant,
-    input  logic                  bist_aw_grant,
-    input  logic                  ar_bist_eligible,
-    input  logic                  bist_ids_outstanding,
-    input  logic                  bist_flush,
-    output logic                  bist_ar_allowed,
-    output logic                  bist_aw_allowed,
-    output logic                  bist_outstanding,
+    // BIST requests from issue into the stage
+    input  logic      bist_ar_valid,
+    output logic      bist_ar_ready,
+    input  bist_req_t bist_ar,
+    input  logic      bist_aw_valid,
+    output logic      bist_aw_ready,
+    input  bist_req_t bist_aw,
+    input  logic      bist_w_valid,
+    output logic      bist_w_ready,
+    input  bist_w_t   bist_w,
+
+    // Stage heads and their grants
+    output logic        stage_ar_valid,
+    output bist_req_t   stage_ar,
+    output logic        stage_aw_valid,
+    output bist_write_t stage_aw,
+    input  logic        bist_ar_grant,
+    input  logic        bist_aw_grant,
+    input  logic        ar_bist_eligible,
+    output logic        bist_ar_allowed,
+    output logic        bist_aw_allowed,
+
+    // BIST IDs and soft reset flush
+    input  logic bist_ids_outstanding,
+    input  logic bist_flush,
+    output logic bist_outstanding,
 
     // Data beats at the controller
     input logic ddr_w_beat,
@@ -84,7 +97,7 @@ module ow_share_online
     output logic    [ WINDOWS-1:0]                                                draining,
     output logic    [         1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count,
     output logic    [ WINDOWS-1:0]                                                release_hold,
-    output logic    [         1:0]                                                bist_decided,
+    output logic    [         1:0]                                                stage_allowed,
     output logic                                                                  refill_held,
     output logic    [BUCKET_W-1:0]                                                bucket_level
 );
@@ -97,29 +110,32 @@ module ow_share_online
   localparam int unsigned BIST_AR = 0;
   localparam int unsigned BIST_AW = 1;
 
-  logic [MISSION_LANES-1:0] mission_closed;
-  logic [   BIST_LANES-1:0] bist_valid;
-  logic [   BIST_LANES-1:0] bist_grant;
-  logic [   BIST_LANES-1:0] bist_allowed;
+  localparam int unsigned SLOTS = 2 * WINDOWS;
+
+  logic [MISSION_LANES-1:0]            mission_closed;
+  logic [   BIST_LANES-1:0][SLOTS-1:0] bist_hits;
+  logic [        SLOTS-1:0]            allowed_mask;
+  logic [        SLOTS-1:0]            stage_ar_hits;
+  logic [        SLOTS-1:0]            stage_aw_hits;
 
   // Lanes 2p and 2p+1 carry the AR and AW heads of port p, lanes 4 and 5
-  // the BIST requests
+  // the BIST requests at the stage input
   for (genvar p = 0; p < PORTS; p++) begin : g_lane
     assign fwdec.addr[2*p]   = ar_head[p].addr;
     assign fwdec.addr[2*p+1] = aw_head[p].addr;
   end
 
-  assign fwdec.addr[MISSION_LANES+BIST_AR] = bist_ar_addr;
-  assign fwdec.addr[MISSION_LANES+BIST_AW] = bist_aw_addr;
-  assign bist_valid                        = {bist_aw_valid, bist_ar_valid};
-  assign bist_grant                        = {bist_aw_grant, bist_ar_grant};
+  assign fwdec.addr[MISSION_LANES+BIST_AR] = bist_ar.addr;
+  assign fwdec.addr[MISSION_LANES+BIST_AW] = bist_aw.addr;
 
   // ==========================================================================
   // Windows, drain and hold
   // ==========================================================================
-  // A presented request counts as outstanding, so a hold is released only
-  // with no BIST request anywhere between the engine and the controller.
-  assign bist_outstanding                  = bist_ids_outstanding || bist_ar_valid || bist_aw_valid;
+  // A request at the stage input or in the stage counts as presented, so a
+  // hold is released by the idle BIST only with no BIST request anywhere
+  // between the engine and the controller.
+  assign bist_outstanding = bist_ids_outstanding || bist_ar_valid || bist_aw_valid
+      || stage_ar_valid || stage_aw_valid;
 
   ow_share_win #(
       .MISSION_LANES(MISSION_LANES),
@@ -135,10 +151,8 @@ module ow_share_online
       .lane_rank      (fwdec.rank),
       .lane_row       (fwdec.row),
       .mission_closed (mission_closed),
-      .bist_valid     (bist_valid),
-      .bist_grant     (bist_grant),
-      .bist_decided   (bist_decided),
-      .bist_allowed   (bist_allowed),
+      .bist_hits      (bist_hits),
+      .allowed_mask   (allowed_mask),
       .ar_outstanding (ar_outstanding),
       .aw_outstanding (aw_outstanding),
       .ar_forward     (ar_forward_grant),
@@ -250,32 +264,109 @@ module ow_share_online
   );
 
   // ==========================================================================
+  // BIST request stage
+  // ==========================================================================
+  // Issue hands each request to a two-slot stage per channel, with its slot
+  // hits from the lane of the stage input. The AW and W of a BIST write are
+  // taken together, so a soft reset that empties the stage leaves no W beat
+  // behind.
+  //
+  // The stage takes nothing until the soft reset has retired the old IDs,
+  // because issue may hand out those IDs again. Offline it takes requests
+  // only while the BIST owns the channel, and grants what it holds.
+  logic              stage_open;
+  logic              ar_push;
+  logic              aw_push;
+  logic              ar_stage_ready;
+  logic              aw_stage_ready;
+  logic              write_valid;
+  logic        [1:0] write_ready;
+  bist_write_t       write_in;
+
+  assign stage_open    = !soft_reset_busy && (!offline || run_active);
+  assign ar_push       = bist_ar_valid && stage_open;
+  assign bist_ar_ready = ar_stage_ready && stage_open;
+  assign write_in      = '{req: bist_aw, w: bist_w};
+
+  ow_join #(
+      .INPUTS(2)
+  ) u_bist_write (
+      .in_valid ({bist_w_valid, bist_aw_valid}),
+      .in_ready (write_ready),
+      .out_valid(write_valid),
+      .out_ready(aw_stage_ready && stage_open)
+  );
+
+  assign aw_push       = write_valid && stage_open;
+  assign bist_aw_ready = write_ready[0];
+  assign bist_w_ready  = write_ready[1];
+
+  ow_share_stage #(
+      .WIDTH($bits(bist_req_t)),
+      .SLOTS(SLOTS)
+  ) u_ar_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (soft_reset),
+      .in_valid (ar_push),
+      .in_ready (ar_stage_ready),
+      .in_data  (bist_ar),
+      .in_hits  (bist_hits[BIST_AR]),
+      .commit   (window_commit),
+      .changed  (window_changed),
+      .added    (window_new),
+      .out_valid(stage_ar_valid),
+      .out_ready(bist_ar_grant),
+      .out_data (stage_ar),
+      .out_hits (stage_ar_hits)
+  );
+
+  ow_share_stage #(
+      .WIDTH($bits(bist_write_t)),
+      .SLOTS(SLOTS)
+  ) u_aw_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (soft_reset),
+      .in_valid (aw_push),
+      .in_ready (aw_stage_ready),
+      .in_data  (write_in),
+      .in_hits  (bist_hits[BIST_AW]),
+      .commit   (window_commit),
+      .changed  (window_changed),
+      .added    (window_new),
+      .out_valid(stage_aw_valid),
+      .out_ready(bist_aw_grant),
+      .out_data (stage_aw),
+      .out_hits (stage_aw_hits)
+  );
+
+  // ==========================================================================
   // BIST window check
   // ==========================================================================
-  // A BIST request may be granted online once its lane has decided it lies
-  // in the BIST set and a token is there. With less than two tokens an
-  // eligible BIST read keeps the BIST write out of AW arbitration, so a
-  // waiting mission fragment takes that AW grant.
+  // A stage head is decided in every cycle from its stored hits and the
+  // allowed mask of the cycle, so one channel can be granted on consecutive
+  // cycles. With less than two tokens an eligible BIST read keeps the BIST
+  // write out of AW arbitration, so a waiting mission fragment takes that AW
+  // grant.
   logic bist_base;
   logic bist_stopped;
   logic ar_outside;
   logic aw_outside;
 
   assign bist_base = rst_n && !bist_flush && !bist_stopped;
+  assign stage_allowed[BIST_AR] = (stage_ar_hits & allowed_mask) != '0;
+  assign stage_allowed[BIST_AW] = (stage_aw_hits & allowed_mask) != '0;
 
-  assign bist_ar_allowed = offline ? (bist_base && run_active)
-      : (bist_base && bist_decided[BIST_AR] && bist_allowed[BIST_AR] && one_token);
-  assign bist_aw_allowed = offline ? (bist_base && run_active)
-      : (bist_base && bist_decided[BIST_AW] && bist_allowed[BIST_AW] && one_token
-         && (two_tokens || !ar_bist_eligible));
+  assign bist_ar_allowed = offline ? bist_base : (bist_base && stage_allowed[BIST_AR] && one_token);
+  assign bist_aw_allowed = offline ? bist_base
+      : (bist_base && stage_allowed[BIST_AW] && one_token && (two_tokens || !ar_bist_eligible));
 
-  assign ar_outside = !offline && bist_base && bist_ar_valid
-      && bist_decided[BIST_AR] && !bist_allowed[BIST_AR];
-  assign aw_outside = !offline && bist_base && bist_aw_valid
-      && bist_decided[BIST_AW] && !bist_allowed[BIST_AW];
+  assign ar_outside = !offline && bist_base && stage_ar_valid && !stage_allowed[BIST_AR];
+  assign aw_outside = !offline && bist_base && stage_aw_valid && !stage_allowed[BIST_AW];
 
   // The BIST stays stopped until a reset clears the engine, so one request
-  // outside raises one event.
+  // outside raises one event. The stage keeps the refused head.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bist_stopped  <= 1'b0;

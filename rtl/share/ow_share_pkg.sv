@@ -112,6 +112,17 @@ package ow_share_pkg;
   // Write-order tag, one per granted AW
   typedef logic [SRC_W-1:0] worder_tag_t;
 
+  // BIST request in the stage, and a BIST write with its W beat
+  typedef struct packed {
+    logic [BIST_ID_W-1:0]  id;
+    logic [AXI_ADDR_W-1:0] addr;
+  } bist_req_t;
+
+  typedef struct packed {
+    bist_req_t req;
+    bist_w_t   w;
+  } bist_write_t;
+
   // Port W disposition, one per granted AW of the port
   typedef struct packed {
     logic                    local_answer;

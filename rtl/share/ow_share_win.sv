@@ -9,7 +9,8 @@ module ow_share_win
     parameter int unsigned MISSION_LANES = 4,
     parameter int unsigned BIST_LANES    = 2,
     parameter int unsigned LANES         = MISSION_LANES + BIST_LANES,
-    parameter int unsigned CHANNELS      = 2
+    parameter int unsigned CHANNELS      = 2,
+    parameter int unsigned SLOTS         = 2 * WINDOWS
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,10 +25,8 @@ module ow_share_win
     input  logic [        LANES-1:0][RANK_W-1:0] lane_rank,
     input  logic [        LANES-1:0][ ROW_W-1:0] lane_row,
     output logic [MISSION_LANES-1:0]             mission_closed,
-    input  logic [   BIST_LANES-1:0]             bist_valid,
-    input  logic [   BIST_LANES-1:0]             bist_grant,
-    output logic [   BIST_LANES-1:0]             bist_decided,
-    output logic [   BIST_LANES-1:0]             bist_allowed,
+    output logic [   BIST_LANES-1:0][ SLOTS-1:0] bist_hits,
+    output logic [        SLOTS-1:0]             allowed_mask,
 
     // Forward counts, forwarding grants and controller completions
     input logic [PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_outstanding,
@@ -58,8 +57,6 @@ module ow_share_win
     output logic    [CHANNELS-1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count,
     output logic    [ WINDOWS-1:0]                                                release_hold
 );
-
-  localparam int unsigned SLOTS = 2 * WINDOWS;
 
   // ==========================================================================
   // Held slots
@@ -165,26 +162,11 @@ module ow_share_win
   // Lane decisions
   // ==========================================================================
   // Mission lanes decide in the cycle of the grant, with the map and windows
-  // of that cycle, so a head is granted in its first cycle.
-  //
-  // BIST lanes compare one cycle ahead of the grant and apply the valid,
-  // draining and held masks of the grant cycle. Slot contents change only on
-  // the activation edge, so a BIST lane is undecided in the first cycle of
-  // a new set and in the first cycle of every new request. A held window
-  // leaves the BIST set only while no BIST request is presented, so a
-  // decision made a cycle earlier still holds.
-  logic               activated;
+  // of that cycle, so a head is granted in its first cycle. BIST lanes
+  // compare the request at the stage input, and the stage applies the
+  // allowed mask of each cycle to the hits it stores.
   logic [WINDOWS-1:0] active_valid;
   logic [  SLOTS-1:0] closed_mask;
-  logic [  SLOTS-1:0] allowed_mask;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      activated <= 1'b0;
-    end else begin
-      activated <= commit;
-    end
-  end
 
   for (genvar w = 0; w < WINDOWS; w++) begin : g_valid
     assign active_valid[w] = windows[w].valid;
@@ -208,25 +190,7 @@ module ow_share_win
     if (lane < MISSION_LANES) begin : g_mission
       assign mission_closed[lane] = (hit_now & closed_mask) != '0;
     end else begin : g_bist
-      localparam int unsigned INDEX = lane - MISSION_LANES;
-
-      logic [SLOTS-1:0] slot_hit;
-      logic             decided;
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          slot_hit <= '0;
-          decided  <= 1'b0;
-        end else begin
-          decided <= bist_valid[INDEX] && !bist_grant[INDEX];
-          if (bist_valid[INDEX]) begin
-            slot_hit <= hit_now;
-          end
-        end
-      end
-
-      assign bist_decided[INDEX] = decided && !activated;
-      assign bist_allowed[INDEX] = (slot_hit & allowed_mask) != '0;
+      assign bist_hits[lane-MISSION_LANES] = hit_now;
     end
   end
 
