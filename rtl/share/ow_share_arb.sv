@@ -69,11 +69,7 @@ module ow_share_arb
           taken <= taken_next;
         end
       end
-      if (bist_grant) begin
-        last_bist <= 1'b1;
-      end else if (pick_valid) begin
-        last_bist <= 1'b0;
-      end
+      last_bist <= bist_grant || (last_bist && !pick_valid);
     end
   end
 

@@ -65,11 +65,8 @@ module ow_share_track
         if (complete_hit) begin
           complete_seq[id] <= complete_seq[id] + 1'b1;
         end
-        if (forward_hit && !ctrl_hit) begin
-          forward_count[id] <= forward_count[id] + 1'b1;
-        end else if (ctrl_hit && !forward_hit) begin
-          forward_count[id] <= forward_count[id] - 1'b1;
-        end
+        forward_count[id] <= forward_count[id] + OUTSTANDING_W'(forward_hit)
+            - OUTSTANDING_W'(ctrl_hit);
       end
     end
 
