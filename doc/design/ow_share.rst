@@ -24,9 +24,12 @@ The unit is split into the modules listed in the table below.
 ====================  =======================================================
 Module                Contents
 ====================  =======================================================
-ow_share              mode, unit wiring, controller response stages, stray
-                      count, offline drain status, firewall, violations,
-                      BIST window check, fatal errors
+ow_share              mode, unit wiring, controller response stages,
+                      trackers, request channels, write data, BIST tracking
+ow_share_online       decode lanes, firewall, violation count, BIST request
+                      stages, BIST window check, token bucket instance
+ow_share_status       stray count, offline drain status, fatal errors
+ow_share_resp         response routers and local responders of R and B
 ow_share_pkg          channel records, sizes and fixed field values
 ow_share_port         input stages of one mission port, W credits and W
                       disposition, output stages for R and B
@@ -41,8 +44,10 @@ ow_share_track        issue, completion and forward counts per ID of one
 ow_share_local        local error responder and response merge of one port
                       and channel
 ow_share_bist         BIST ID bits, soft reset and BIST response registers
-ow_share_win          held window slots, drain counts and the window
-                      decisions of the six decode lanes
+ow_share_win          held window slots, drain counts, hold release and the
+                      slot hits of the six decode lanes
+ow_share_stage        BIST request stage of one channel with its stored
+                      slot hits
 ow_share_bucket       BIST share token bucket
 ====================  =======================================================
 
@@ -57,8 +62,9 @@ cfg      modp.  ow_cfg_if.unit             ``mode``, ``weight_tm``,
                                            ``weight_cpu``, ``share``,
                                            ``windows``, ``window_commit``,
                                            ``window_changed``, ``window_new``
-run      modp.  ow_run_if.share            ``run_active`` and ``engine_idle``
-                                           in, ``mission_drained``,
+run      modp.  ow_run_if.share            ``run_active``, ``engine_idle``
+                                           and ``windows_busy`` in,
+                                           ``mission_drained``,
                                            ``drain_busy``, ``fatal`` and
                                            ``fatal_code`` out
 ctl      modp.  ow_share_ctl_if.share      soft reset in, soft reset busy,
@@ -79,9 +85,9 @@ ddr      modp.  ow_axi_if.master           controller port
 
 Each mission port has a two-slot elastic buffer for AR, AW and W. The buffers
 take a transfer in the first cycle after reset. The head of each AR and AW
-buffer is a mission request. The BIST request is taken straight from
-ow_issue. A BIST write joins AW and W, so both are accepted in the same
-cycle.
+buffer is a mission request. Each BIST channel has a request stage of two
+slots (section 7.6), and its head is the BIST request. A BIST write joins AW
+and W in front of the stage, so both are taken in the same cycle.
 
 A requester takes part in the arbitration of its channel when the conditions
 in the table below hold.
@@ -89,9 +95,10 @@ in the table below hold.
 ==============  =============================================================
 Requester       Conditions
 ==============  =============================================================
-BIST AR         ``ar_valid``, BIST allowed (section 6), controller stage room
-BIST AW         ``aw_valid`` and ``w_valid``, BIST allowed, controller stage
-                room, write-order queue room, BIST write data queue room
+BIST AR         stage head valid, BIST allowed (section 6), controller stage
+                room
+BIST AW         stage head valid, BIST allowed, controller stage room,
+                write-order queue room, BIST write data queue room
 Mission AR      head valid, ID below its outstanding limit, then local
                 responder room when refused (section 7.2), or controller
                 stage room when forwarded
@@ -217,8 +224,9 @@ responder slot, and its local answer is released only after its last beat.
 
 Every AW sent to the controller pushes its source into the write-order queue
 of 16 entries. The queue head selects the W source: the BIST write data
-queue (four beats, filled when the BIST AW is granted) or the W buffer of a
-mission port. The head is popped on the fragment's last beat. BIST beats leave
+queue (four beats, filled from the AW stage head when the BIST AW is
+granted) or the W buffer of a mission port. A BIST W beat waits with its AW
+in the request stage until that grant. The head is popped on the fragment's last beat. BIST beats leave
 with ``wstrb`` all ones, ``wlast`` set and ``wuser`` set to the check bytes,
 and mission beats with ``wuser`` zero.
 
@@ -275,10 +283,15 @@ reset (section 9) is active or after a BIST request outside the windows
 ===========  ================================================================
 Mode         BIST allowed
 ===========  ================================================================
-offline      while ``run.run_active`` is set
-online       request decided inside the BIST set, at least one token
+offline      stage head valid; the stage takes requests only while
+             ``run.run_active`` is set
+online       stage head inside the BIST set, at least one token
 diagnostic   as online
 ===========  ================================================================
+
+Offline, a request taken while ``run.run_active`` was set is granted even
+if the flag has dropped since, because the sequencer clears it only when
+issue holds no ID.
 
 ``run.mission_drained`` is a register that is set in offline mode when every
 forward count of both ports is zero. A fragment forwarded before the switch
@@ -301,14 +314,16 @@ Lane  Address
 1     traffic manager AW head
 2     control CPU AR head
 3     control CPU AW head
-4     BIST AR request
-5     BIST AW request
+4     BIST AR request at the stage input
+5     BIST AW request at the stage input
 ====  ===========================================
 
 ow_share_win compares each lane with eight slots: the four windows of the
 active set and the four held slots. A lane hits a slot when the ranks are
 equal and the row lies from the slot's first to its last row. Slot contents
-change only on the edge that makes a new set active.
+change only on the edge that makes a new set active. The mission lanes are
+decided in the cycle of the grant. The eight hits of a BIST lane are stored
+with the request in its stage (section 7.6).
 
 7.2 Firewall
 ------------
@@ -360,31 +375,87 @@ draining for the same time. ``drain_busy`` drives both ``ctl.drain_busy`` and
 
 On the activation edge the old version of every window in ``window_changed``,
 taken from ``windows`` in the pulse cycle, is loaded into the held slot of its
-index. ``ctl.windows_closed`` shows the held slots. A held slot is released
-in the first cycle in which the BIST is idle: no BIST ID is outstanding, no
-BIST AR or AW request is presented and ``run.engine_idle`` is set.
-``ctl.bist_outstanding`` is set when a BIST ID is outstanding or a BIST
-request is presented. ow_regs announces a commit only when ``drain_busy`` is
-low and no changed window is still held, so one held slot per window index
-is enough.
+index. ``ctl.windows_closed`` shows the held slots. Held slot *w* is released
+in the first cycle in which either condition of the table below holds, so
+each window is released on its own.
+
+=========================  ==================================================
+Release                    Condition
+=========================  ==================================================
+window not busy            ``run.windows_busy[w]`` low, no ``ctl.soft_reset``
+                           pulse and ``soft_reset_busy`` low
+BIST idle                  no BIST ID outstanding, no BIST request presented
+                           and ``run.engine_idle`` set
+=========================  ==================================================
+
+A BIST request is presented while it is at a stage input or in a stage.
+``ctl.bist_outstanding`` is set when a BIST ID is outstanding at the
+controller or a BIST request is presented. A changed window that is not busy
+is held for exactly one cycle. After a soft reset ow_issue has forgotten its
+IDs and the sequencer's mask is clear, so every hold waits for
+``soft_reset_busy`` to end, because the IDs issued before the soft reset
+belong to no known window. ow_regs announces a commit only when
+``drain_busy`` is low and no changed window is still held, so one held slot
+per window index is enough.
 
 7.5 BIST window check
 ---------------------
 
 In online and diagnostic mode each BIST request must hit the BIST set: the
-valid active windows that are not draining and the held slots. The BIST lanes
-register their slot hits one cycle ahead of the grant and apply the valid,
-draining and held masks of the grant cycle. A BIST lane is therefore
-undecided, and its request not granted, in the first cycle of every new
-request and in the first cycle of a new set. This is safe because a held slot
-is released only while no BIST request is presented, and slot contents change
-only on the activation edge.
+valid active windows that are not draining and the held slots. The head of
+each stage is decided in every cycle from its stored hits and the allowed
+mask of that cycle, the held mask above the active valid mask with the
+draining marks removed. The grant path adds only the AND of the stored hits
+with that mask to the arbiter's inputs, so one channel can be granted in
+consecutive cycles.
 
-A decided BIST request outside the BIST set is not granted. It raises
+A head outside the BIST set is not granted and stays in its stage. It raises
 ``ctl.ev_outside`` and ``run.fatal`` with ``ERR_OUTSIDE`` one cycle later and
 stops every BIST grant until the next soft reset or block reset. No response
 is returned for it, because both resets clear the engine. A stray response in
 the same cycle is still counted, and the fatal code is then ``ERR_OUTSIDE``.
+
+A held slot released by the window-not-busy condition while a head is in a
+stage does not refuse that head. The head belongs to a busy window, which is
+active and not draining (element starts wait for drains) or held.
+
+7.6 BIST request stage
+----------------------
+
+Each BIST channel takes its requests from ow_issue into a two-slot elastic
+buffer (``ow_eb``, full throughput, registered ready). The handshake with the
+stage is the issue of the op, and ow_issue tracks the ID from there. The AR
+stage holds ID and address, and the AW stage holds ID, address and the W
+beat with its check bytes. Lanes 4 and 5 decode the stage inputs, and the
+eight slot hits are written into the stage beside the request. The compare
+therefore stays in the cycle of the load, as the registered BIST lane did
+before.
+
+Slot contents change only on the activation edge. On that edge the stored
+hits of both slots, and the hits of a request loaded on that edge, are
+remapped as listed in the table below.
+
+===========  ==============================================================
+Hit          Value after the activation edge
+===========  ==============================================================
+held *w*     the active hit of *w* when *w* is in ``window_changed``, else
+             unchanged
+active *w*   cleared when *w* is in ``window_changed`` or ``window_new``,
+             else unchanged
+===========  ==============================================================
+
+The remap is exact for the held slots, because held slot *w* takes the old
+active window *w* on that edge and is never reloaded while held. It is
+conservative for the new versions of changed and new windows. A request in a
+stage before the edge belongs to an element started against the old set, so
+it still hits its own window, either unchanged or held.
+
+The stage takes no request in the ``ctl.soft_reset`` pulse cycle, whose
+clear empties it, nor while ``soft_reset_busy`` is set, because ow_issue may
+hand out the old IDs again. The block reset empties it too. A stage entry
+was never granted, so it is not outstanding at the controller and its
+response can only be stray. BIST W beats go to the controller in BIST AW
+grant order.
 
 8 Token bucket
 ==============
@@ -395,13 +466,20 @@ The bucket is a 12-bit register with eight fraction bits, capped at 8.0
 token per BIST grant, then capped. The gain is ``share``/256 for each data
 beat that the controller accepts on W and for each data beat that the block
 takes from the controller on R, whatever the source, or one whole token in a
-cycle with neither when no mission head waits.
+cycle with neither when no mission head holds back the idle refill.
 
-A mission head waits when it is valid, its ID is below the outstanding limit,
-and it is not refused with its local responder full. An AW head also needs
-its first W beat and disposition room at the port (``aw_valid``). A head held
-by the controller stage or the write-order queue still waits, so controller
-backpressure never refills the bucket.
+A mission head holds back the refill when it is valid and not refused with
+its local responder full. An AW head also needs its first W beat and
+disposition room at the port (``aw_valid``). A head held by the controller
+stage or the write-order queue still holds it back, so controller
+backpressure never refills the bucket. A head whose ID has 63 fragments
+outstanding holds it back only while the port's response output on that
+channel holds no beat that the initiator leaves untaken (RVALID and not
+RREADY for an AR head, BVALID and not BREADY for an AW head). The limit is
+then held only by responses that the controller owes, while an initiator
+that stalls its responses cannot starve the BIST. The alternation rule
+counts only heads that take part in arbitration, and a head at its ID limit
+does not.
 
 A BIST grant needs a whole token, which the grant logic reads as a non-zero
 integer part of the registered level. When the level is below two tokens and
@@ -420,9 +498,10 @@ While ``rst_n`` is low every valid and ready output is gated low, and every
 elastic buffer, queue, count and bit returns to empty or zero. Every port can
 transfer in the first cycle after reset.
 
-A ``ctl.soft_reset`` pulse blocks BIST grants in its own cycle, clears the
-token bucket and the stop after a request outside the windows, and sets
-``soft_reset_busy`` from the next. BIST responses are dropped from the pulse
+A ``ctl.soft_reset`` pulse blocks BIST grants in its own cycle, empties both
+BIST request stages, clears the token bucket and the stop after a request
+outside the windows, and sets ``soft_reset_busy`` from the next. The stages
+take no request from the pulse until busy ends. BIST responses are dropped from the pulse
 on, and the BIST response registers are not loaded. Busy ends one cycle after
 the last BIST ID bit clears. Mission traffic is not affected. Write data of a
 BIST write granted before the pulse is already in the write data queue and
@@ -450,32 +529,20 @@ Parameter                Value  Meaning
 ``WINDOWS``              4      active windows and held slots
 ``BUCKET_W``             12     token bucket level, 0x800 is eight tokens
 ``BUCKET_FRACTION_W``    8      fraction bits of the bucket level
+``SLOTS``                8      slot hits stored with a BIST request
 =======================  =====  ============================================
 
 The window unit holds 64 drain counts of six bits (two channels, two ports,
-16 IDs), four held slots and a copy of the active set.
+16 IDs), four held slots and a copy of the active set. The BIST request
+stages hold two requests a channel, each with eight slot hits. An AR entry
+holds a 7-bit ID and a 40-bit address, and an AW entry adds the 576-bit W
+beat and check bytes.
 
 11 Limits
 =========
 
 The limits of the present design are listed below.
 
-- A BIST request is granted at the earliest in the second cycle it is
-  presented in online and diagnostic mode, so each BIST channel takes at
-  most one request every two cycles there. Offline BIST traffic is not
-  affected.
-- The BIST port is not ready in the first cycle after the block reset in
-  online and diagnostic mode, because the bucket is empty and the BIST lanes
-  are undecided. The same holds in the first cycle of a new window set.
-- A mission head whose ID has 63 fragments outstanding on its port and
-  channel is held by its own port and does not wait for the bucket. A
-  controller that accepts requests without limit but returns data more
-  slowly than it accepts them drives the IDs to that limit, and the idle
-  cycles then refill the bucket. In a probe outside the make targets, a
-  copy of ``share_stalled`` whose controller had no queue limit gave a BIST
-  fraction of 12.90% to 14.06%, above the 13.5% of the interface
-  specification, section 10.6. The test controller therefore holds at most
-  48 fragments a channel, as a controller's command queue does.
 - A port that holds ``rready`` or ``bready`` low stalls that controller
   response channel for every source once the port's output buffer is full.
 - A controller response held for a local answer of a write waits until the
@@ -494,22 +561,37 @@ R beats of different IDs and stalls every channel at random. It checks AXI
 same-ID order on every R and B, the fields of every request at the
 controller, every W beat against the master's data, and the BIST responses.
 The testbench decodes the lanes with ``ow_addr_dec`` and the reset map. The
-window, commit and engine idle inputs are taken only when ``windows_key``
-carries 0x57494E44, a value that a random start state will not give. Other
-tests get one window over all of rank 3 and the BIST lanes decode into it,
-so those tests run their BIST traffic in online mode unchanged.
+window, commit, engine idle and busy window inputs are taken only when
+``windows_driven`` is set. Other tests get one window over all of rank 3 and
+the BIST lanes decode into it, so those tests run their BIST traffic in
+online mode unchanged. Unless a test drives the busy mask, the window tests
+mark every window busy while the engine or the BIST model holds an op.
 
 The checker ``ow_share_chk`` is bound in and carries the handshake, count and
 alternation properties and the wait bound as assertions. For the windows it
-recomputes every lane against the windows and the held slots, and asserts
-that no mission fragment is forwarded into a closed window, that every
-refused fragment lies in one, that no BIST request is granted outside the
-BIST set, that a decided BIST lane still sees the rank and row it was decided
-on, that no drain count rises outside a commit or exceeds its forward count,
-that no commit changes a held window or arrives during a drain, that a held
-slot is released only with no BIST request presented, that the bucket stays
-at or below eight tokens and covers the grants of every cycle, and that below
-two tokens an eligible BIST read keeps the BIST write out of AW arbitration.
+recomputes every mission lane against the windows and the held slots, and
+asserts that no mission fragment is forwarded into a closed window, that
+every refused fragment lies in one, that a BIST grant takes a stage head
+inside the BIST set, that no drain count rises outside a commit or exceeds
+its forward count, that no commit changes a held window or arrives during a
+drain, that each held slot is released by the rule of section 7.4 and, with
+a BIST request presented, only when its window is not busy, that the bucket
+stays at or below eight tokens and covers the grants of every cycle, that
+below two tokens an eligible BIST read keeps the BIST write out of AW
+arbitration, and that the refill is held back exactly by the heads of
+section 8.
+
+The checker ``ow_share_chk_firewall`` keeps its own held slots, draining
+marks and bucket level from the commit pulses, the release rule and the
+beats. It records the rank and row of every request taken into a BIST stage
+and asserts that each BIST grant takes the oldest, inside the modelled BIST
+set of the grant cycle, that a stage never holds more than two requests or
+takes one in the soft reset cycle, and that a request in a stage counts as
+presented. The checker ``ow_share_chk_stage`` is bound into ow_share_stage.
+It asserts that the head stays with its data until taken, that its hits
+change only on the activation edge and then as in section 7.6, that the
+stage is not ready in the clear cycle or when full, and that it is empty
+after the clear.
 
 The tests of ``test_share`` are listed in the table below.
 
@@ -539,60 +621,86 @@ Test                      Case
 The window and bucket tests of ``test_share_win`` are listed in the table
 below.
 
-=========================  ===================================================
-Test                       Case
-=========================  ===================================================
-``firewall_order``         one window, 120 bursts of IDs 3 and 7 from both
-                           ports inside and outside it, DECERR with zero data
-                           in per-ID order, VIOL_COUNT per refused fragment,
-                           every violation address a refused fragment
-``commit_mid_write``       a 64-beat write with slow W beats, window committed
-                           over its row after three fragments, later
-                           fragments refused, their W beats dropped, DECERR
-``drain_counts``           mission traffic with 60 to 160 cycles of latency,
-                           two commits adding windows, drain end against the
-                           fragments forwarded before each commit, then a
-                           commit that only removes a window
-``hold_release``           window shrunk with BIST reads in flight, BIST write
-                           into the held rows granted, mission read of them
-                           refused, release only with the engine idle
-``bist_outside``           BIST read and write outside the windows, then a
-                           BIST read into a draining window, each fatal with
-                           ERROR 8 and not forwarded, soft reset recovery
-``share_saturated``        share 32, both ports and the BIST saturating, BIST
-                           fraction of the data beats in every 4,096-cycle
-                           window (steps of 512)
-``share_stalled``          as ``share_saturated`` with AR, AW, W, R and B
-                           stalled independently (ready or valid 80%, 75%,
-                           85%, 80% and 70% of cycles)
-``bucket_wait_bound``      BIST saturating at share 255 and 32, three weight
-                           pairs, longest grant wait
-``window_moves``           twelve commits that move, shrink, remove and add
-                           windows under mission and BIST traffic, the BIST
-                           stopped when a hold blocks a commit
-``hold_after_soft_reset``  soft reset with 29 BIST writes at the controller,
-                           the removed window held until they return, a
-                           mission write to it refused before and forwarded
-                           after the release
-=========================  ===================================================
+===========================  ===================================================
+Test                         Case
+===========================  ===================================================
+``firewall_order``           one window, 120 bursts of IDs 3 and 7 from both
+                             ports inside and outside it, DECERR with zero data
+                             in per-ID order, VIOL_COUNT per refused fragment,
+                             every violation address a refused fragment
+``commit_mid_write``         a 64-beat write with slow W beats, window committed
+                             over its row after three fragments, later
+                             fragments refused, their W beats dropped, DECERR
+``drain_counts``             mission traffic with 60 to 160 cycles of latency,
+                             two commits adding windows, drain end against the
+                             fragments forwarded before each commit, then a
+                             commit that only removes a window
+``hold_release``             window shrunk with BIST reads in flight, BIST write
+                             into the held rows granted, mission read of them
+                             refused, release only with the engine idle
+``hold_per_window``          two held windows, the one not busy released after
+                             one cycle while the busy one stays held until its
+                             busy bit clears, every hold kept through a soft
+                             reset until ``soft_reset_busy`` ends
+``bist_outside``             BIST read and write outside the windows, then a
+                             BIST read into a draining window, each fatal with
+                             ERROR 8 and not forwarded, soft reset recovery
+``share_saturated``          share 32, both ports and the BIST saturating, BIST
+                             fraction of the data beats in every 4,096-cycle
+                             window (steps of 512)
+``share_stalled``            as ``share_saturated`` with AR, AW, W, R and B
+                             stalled independently (ready or valid 80%, 75%,
+                             85%, 80% and 70% of cycles)
+``share_unlimited_queue``    as ``share_stalled`` with no controller queue
+                             limit, R and B returned in half the cycles, four
+                             IDs a port, so the ports sit at their ID limits
+``share_untaken_responses``  a port with 80 reads of one ID and RREADY low,
+                             BIST writes granted at least 500 times in 2,000
+                             cycles
+``bucket_wait_bound``        BIST saturating at share 255 and 32, three weight
+                             pairs, longest grant wait
+``window_moves``             twelve commits that move, shrink, remove and add
+                             windows under mission and BIST traffic, the BIST
+                             stopped when a hold blocks a commit
+``hold_after_soft_reset``    soft reset with 37 BIST writes at the controller,
+                             the removed window held until they return, a
+                             mission write to it refused before and forwarded
+                             after the release
+``bist_back_to_back``        share 255, no mission traffic, BIST reads then
+                             writes at least 0.9 grants a cycle on one channel
+``stage_commit_remap``       a BIST read taken on the activation edge of a set
+                             that moves its window, and one waiting in the stage
+                             across a commit, both granted with no fatal
+``stage_outside``            a head outside the BIST set with an inside request
+                             behind it, fatal with ERROR 8, neither sent,
+                             presented until the soft reset empties the stage
+``stage_soft_reset_full``    soft reset with the stage full and a fifth read
+                             offered in the pulse cycle, the staged reads never
+                             sent, the fifth not taken
+===========================  ===================================================
 
 The BIST fraction and the longest grant waits of these tests, measured by
-``make test`` with seed 1, are listed in the table below. Waits are in
-counted cycles of the interface specification, section 10.3.
+the runner of ``make test`` (``dv/run.py``) on the share tests with seed 1,
+are listed in the table below. Waits are in counted cycles of the interface
+specification, section 10.3.
 
-=====================  ================  =====  ======  =====  ======
-Test                   BIST fraction     TM AR  CPU AR  TM AW  CPU AW
-=====================  ================  =====  ======  =====  ======
-``share_saturated``    12.45% to 12.54%  4      4       1      1
-``share_stalled``      12.44% to 12.60%  4      4       3      3
-``bucket_wait_bound``  not measured      10     10      8      10
-=====================  ================  =====  ======  =====  ======
+=========================  ================  =====  ======  =====  ======
+Test                       BIST fraction     TM AR  CPU AR  TM AW  CPU AW
+=========================  ================  =====  ======  =====  ======
+``share_saturated``        12.45% to 12.54%  4      4       1      1
+``share_stalled``          12.44% to 12.60%  4      4       3      3
+``share_unlimited_queue``  12.26% to 12.67%  4      3       2      2
+``bucket_wait_bound``      not measured      10     10      10     10
+=========================  ================  =====  ======  =====  ======
+
+In the same run ``bist_back_to_back`` gave 0.997 BIST AR grants a cycle and
+0.999 BIST AW grants a cycle, and ``share_untaken_responses`` gave 1,070
+BIST writes in 2,000 cycles.
 
 In ``drain_counts`` the drains ended 3 cycles after the controller
 returned the last fragment forwarded before the commit.
 
-The longest grant waits of ``test_share`` measured by ``make test`` with
-seed 1 are listed in the table below. Heads held by a full local responder
+The longest grant waits of ``test_share`` measured in the same run are listed in the table below. Heads held by a full local responder
 queue are left out of the count.
 
 ========================  =====  ======  =====  ======
@@ -604,10 +712,16 @@ Test                      TM AR  CPU AR  TM AW  CPU AW
 
 The traffic manager sends no reads in ``delayed_write_data``.
 
-No formal proof of the firewall, the drain, the hold or the bucket has been
-run. The unit alone, behind a flat wrapper that takes
-the map as an input and with the port delays of the top-level constraints,
-was synthesized by hand outside the make targets. By the synthesis estimate
-before placement its period is 2,005 ps against the 3,125 ps clock at the
-slow corner. The latest path runs from the map input through the decode of a
-mission head, the window compare and the AW arbiter to the BIST AW ready.
+The formal harnesses of the firewall and the bucket were written for the
+unit before the BIST request stage and the per-window release, and have not
+been run against this version.
+
+Before the BIST request stage was added, the unit alone, behind a flat
+wrapper that takes the map as an input and with the port delays of the
+top-level constraints, was synthesized by hand outside the make targets. By
+the synthesis estimate before placement its period was 2,005 ps against the
+3,125 ps clock at the slow corner. The latest path ran from the map input
+through the decode of a mission head, the window compare and the AW arbiter
+to the BIST AW ready. The BIST ready now comes from the stage's registered
+ready, and the BIST lane's decode, compare and remap end in the stage. This
+version has not been synthesized alone.
