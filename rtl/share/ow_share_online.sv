@@ -1,5 +1,5 @@
 // ============================================================================
-// ow_share_online.sv : window firewall, BIST window check and token bucket
+// ow_share_online.sv : window firewall, BIST request stages and token bucket
 // ============================================================================
 
 module ow_share_online
