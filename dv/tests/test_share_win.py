@@ -529,6 +529,10 @@ class Env:
         self.mode = MODE_ONLINE
         self.share = 32
         self.engine_idle = 1
+        self.windows_busy = None
+        self.driven = {"busy": 0, "idle": 1, "reset": 0}
+        self.sampled = dict(self.driven)
+        self.reset_busy_seen = 0
         self.soft_reset = 0
         self.active = [None] * WINDOWS
         self.held = [None] * WINDOWS
@@ -553,6 +557,7 @@ class Env:
         self.share_start = 0
         self.inflight = set()
         self.engine_auto = False
+        self.on_announce = None
 
     def unique_row(self):
         self.next_row = self.next_row + 1 if self.next_row < 0x1FFFF else 1000
@@ -580,6 +585,7 @@ class Env:
         dut.run_start.value = 0
         dut.run_active.value = 0
         dut.run_engine_idle.value = 1
+        dut.run_windows_busy.value = 0
         dut.soft_reset.value = 0
         for master in self.masters:
             master.idle()
@@ -602,6 +608,10 @@ class Env:
         if request["epoch"] != self.epoch or request.get("cut"):
             return {OKAY, DECERR}
         return {DECERR} if self.closed(request["addr"]) else {OKAY}
+
+    def bist_sent(self, addr):
+        """A BIST request for this address reached the controller."""
+        return any(e["id"] >> 7 == SRC_BIST and e["addr"] == addr for e in self.ctrl.accepted)
 
     def note_request(self, source, request):
         for fragment in fragments(request["addr"], request["len"]):
@@ -673,6 +683,8 @@ class Env:
             return
         self.announced = (self.pending, changed, added)
         self.pending = None
+        if self.on_announce is not None:
+            self.on_announce()
         dut.cfg_window_commit.value = 1
         dut.cfg_window_changed.value = changed
         dut.cfg_window_new.value = added
@@ -687,6 +699,10 @@ class Env:
         self.ctrl.sample(self.cycle)
         self.observe()
         self.try_commit()
+        # Signals read after an edge are those of the cycle before it, so
+        # the release seen now was decided on the inputs driven a step earlier.
+        self.sampled = self.driven
+        self.driven = {"reset": self.soft_reset}
         dut.soft_reset.value = self.soft_reset
         self.soft_reset = 0
         dut.cfg_mode.value = self.mode
@@ -696,10 +712,29 @@ class Env:
             self.engine_idle = int(bist.rate == 0 and bist.ar_current is None
                                    and bist.aw_current is None and not bist.planned)
         dut.run_engine_idle.value = self.engine_idle
+        self.driven["idle"] = self.engine_idle
+        self.driven["busy"] = self.busy_mask()
+        dut.run_windows_busy.value = self.driven["busy"]
         for master in self.masters:
             master.drive()
         self.bist.drive()
         self.ctrl.drive(self.cycle)
+
+    # Unless a test drives it, every window counts as busy while the engine
+    # or the BIST model holds an op, as the sequencer keeps its mask.
+    def busy_mask(self):
+        if self.windows_busy is not None:
+            return self.windows_busy
+        bist = self.bist
+        quiet = self.engine_idle and not bist.outstanding() and bist.ar_current is None \
+            and bist.aw_current is None and not bist.planned
+        return 0 if quiet else (1 << WINDOWS) - 1
+
+    def release_allowed(self, index):
+        inputs = self.sampled
+        window_free = not (inputs["busy"] >> index) & 1 and not inputs["reset"] \
+            and not self.reset_busy_seen
+        return window_free or (inputs["idle"] and not self.ctrl.bist_outstanding())
 
     def observe(self):
         dut = self.dut
@@ -720,18 +755,25 @@ class Env:
                 self.draining = set()
         if value(dut.run_drain_busy) != busy:
             self.fail("run and control drain_busy differ")
-        # A held window is released only with the engine idle and no BIST
-        # request at the controller
+        # A held slot is released when its window is not busy outside a soft
+        # reset, or with the engine idle and no BIST request at the controller
         held_mask = value(dut.windows_closed)
-        expected = sum(1 << i for i, w in enumerate(self.held) if w is not None)
-        if held_mask != expected:
-            if held_mask == 0 and self.engine_idle and not self.ctrl.bist_outstanding():
-                self.held = [None] * WINDOWS
-                self.epoch += 1
+        released = False
+        for index in range(WINDOWS):
+            expected = self.held[index] is not None
+            seen = bool((held_mask >> index) & 1)
+            if seen == expected:
+                continue
+            if expected and self.release_allowed(index):
+                self.held[index] = None
+                released = True
             else:
-                self.fail(f"windows_closed {held_mask:04b}, expected {expected:04b}")
-                self.held = [self.held[i] if (held_mask >> i) & 1 else None
-                             for i in range(WINDOWS)]
+                self.fail(f"windows_closed {held_mask:04b}, slot {index} expected "
+                          f"{int(expected)}")
+                self.held[index] = self.active[index] if seen else None
+        if released:
+            self.epoch += 1
+        self.reset_busy_seen = value(dut.soft_reset_busy)
         self.measure_waits()
 
     def measure_waits(self):
@@ -781,6 +823,12 @@ class Env:
 
 def burst(ident, addr, length):
     return {"id": ident, "addr": addr, "len": length}
+
+
+def bist_accepted(env, channel, first, last):
+    """BIST requests the controller took on a channel in cycles first to last."""
+    return sum(1 for e in env.ctrl.accepted if e["id"] >> 7 == SRC_BIST
+               and e["channel"] == channel and first < e["accepted"] <= last)
 
 
 def refused_fragments(requests):
@@ -979,7 +1027,7 @@ async def hold_release(dut):
     probe = burst(4, address(0, 180), 0)
     env.masters[1].reads_planned.append(probe)
     await env.run(100)
-    if not any(addr == address(0, 170, 3) for _, addr, _ in env.bist.granted):
+    if not env.bist_sent(address(0, 170, 3)):
         env.fail("BIST write into the held window not granted")
     if probe.get("resps") != [DECERR]:
         env.fail(f"mission read of the held rows answered {probe.get('resps')}")
@@ -1015,7 +1063,7 @@ async def bist_outside(dut):
         await env.run(20)
         if env.outside_events != 1 or [code for _, code in env.fatal] != [ERR_OUTSIDE]:
             env.fail(f"{kind} outside: {env.outside_events} events, fatal {env.fatal}")
-        if any(a == addr for _, a, _ in env.bist.granted):
+        if env.bist_sent(addr):
             env.fail(f"BIST {kind} outside the windows was granted")
         env.soft_reset = 1
         await env.step()
@@ -1027,7 +1075,7 @@ async def bist_outside(dut):
     # Inside again after the soft reset
     env.bist.planned.append(("read", address(1, 12)))
     await env.run(40)
-    if not any(a == address(1, 12) for _, a, _ in env.bist.granted) or env.fatal:
+    if not env.bist_sent(address(1, 12)) or env.fatal:
         env.fail("BIST read inside the window after the soft reset not served")
 
     # A new window is outside the BIST set until its drain ends
@@ -1042,7 +1090,7 @@ async def bist_outside(dut):
     await env.run(20)
     if [code for _, code in env.fatal] != [ERR_OUTSIDE]:
         env.fail(f"BIST read into a draining window: fatal {env.fatal}")
-    if any(a == address(2, 40) for _, a, _ in env.bist.granted):
+    if env.bist_sent(address(2, 40)):
         env.fail("BIST read into a draining window granted")
     env.soft_reset = 1
     await env.step()
@@ -1077,11 +1125,11 @@ def share_windows(env, label, window=4096, step=512):
         env.fail(f"{label}: BIST share {low:.4f} to {high:.4f} outside 11.5% to 13.5%")
 
 
-async def saturate(env, label, stalls, cycles):
+async def saturate(env, label, stalls, cycles, ids=16):
     rng = random.Random(env.seed + 3)
 
     def generator(kind):
-        return burst(rng.randrange(16), address(0, env.unique_row()), rng.choice([3, 7, 15]))
+        return burst(rng.randrange(ids), address(0, env.unique_row()), rng.choice([3, 7, 15]))
     for master in env.masters:
         master.generator = generator
     env.bist.target = (1, 0, 1000)
@@ -1113,6 +1161,45 @@ async def share_stalled(dut):
     stalls = {"ar": 0.8, "aw": 0.75, "w": 0.85, "r": 0.8, "b": 0.7}
     await saturate(env, "share_stalled", stalls, 5 * 4096)
     env.finish("share_stalled")
+
+
+@cocotb.test()
+async def share_unlimited_queue(dut):
+    """Share 32/256 with no controller queue limit and a slow return, ports at their ID limits."""
+    env = Env(dut, seed=42)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (300, 600)
+    env.ctrl.queue_limit = 1 << 30
+    stalls = {"ar": 0.8, "aw": 0.75, "w": 0.85, "r": 0.5, "b": 0.5}
+    await saturate(env, "share_unlimited_queue", stalls, 5 * 4096, ids=4)
+    env.finish("share_unlimited_queue")
+
+
+@cocotb.test()
+async def share_untaken_responses(dut):
+    """An initiator that leaves R untaken at its ID limit does not starve BIST writes."""
+    env = Env(dut, seed=43)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (4, 20)
+    env.ctrl.queue_limit = 1 << 30
+    master = env.masters[0]
+    master.ready_rate = 0.0
+    master.reads_planned = [burst(5, address(0, 2000 + k), 1) for k in range(80)]
+    await env.run(400)
+    if master.ar_current is None:
+        env.fail("read port not held at its ID limit")
+    env.bist.target = (1, 0, 1000)
+    env.bist.read_only = False
+    env.bist.rate = 1.0
+    start = env.cycle
+    await env.run(2000)
+    writes = bist_accepted(env, "b", start, env.cycle)
+    dut._log.info("share_untaken_responses: %d BIST writes granted in 2000 cycles", writes)
+    if writes < 500:
+        env.fail(f"only {writes} BIST writes granted with R left untaken")
+    master.ready_rate = 1.0
+    await env.drain()
+    env.finish("share_untaken_responses")
 
 
 @cocotb.test()
@@ -1240,3 +1327,244 @@ async def hold_after_soft_reset(dut):
     if in_flight < 5:
         env.fail(f"only {in_flight} BIST writes in flight")
     env.finish("hold_after_soft_reset")
+
+
+async def commit_now(env, windows):
+    env.commit(windows)
+    while env.committing():
+        await env.step()
+
+
+@cocotb.test()
+async def hold_per_window(dut):
+    """Held slots released one by one as their windows leave the busy mask."""
+    env = Env(dut, seed=41)
+    await env.start(windows=[Window(0, 100, 199), Window(0, 500, 599), None, None])
+    env.ctrl.latency = (150, 250)
+    env.engine_idle = 0
+    env.windows_busy = 0b10
+    env.bist.target = (0, 500, 549)
+    env.bist.read_only = False
+    env.bist.rate = 0.4
+    await env.run(40)
+
+    # Window 0 not busy: its old version closes for exactly one cycle
+    await commit_now(env, [Window(0, 100, 149), Window(0, 500, 549), None, None])
+    seen = []
+    for _ in range(4):
+        await env.step()
+        seen.append(value(dut.windows_closed))
+    if seen[:2] != [0b11, 0b10]:
+        env.fail(f"windows_closed after the commit {[f'{m:04b}' for m in seen]}, "
+                 f"expected 0011 then 0010")
+
+    # Window 1 busy: its old rows stay refused until the mask clears
+    probe = burst(3, address(0, 590), 0)
+    env.masters[0].reads_planned.append(probe)
+    await env.run(200)
+    if value(dut.windows_closed) != 0b10:
+        env.fail(f"windows_closed {value(dut.windows_closed):04b} with window 1 busy")
+    if probe.get("resps") != [DECERR]:
+        env.fail(f"mission read of busy held rows answered {probe.get('resps')}")
+    if not env.bist.outstanding():
+        env.fail("no BIST request in flight while window 1 is busy")
+    env.windows_busy = 0
+    await env.run(3)
+    if value(dut.windows_closed) != 0:
+        env.fail(f"windows_closed {value(dut.windows_closed):04b} after the mask cleared")
+    after = burst(3, address(0, 591), 0)
+    env.masters[0].reads_planned.append(after)
+    await env.run(400)
+    if after.get("resps") != [OKAY]:
+        env.fail(f"mission read after the release answered {after.get('resps')}")
+
+    # A soft reset keeps every hold until the old BIST IDs are retired
+    env.windows_busy = 0b11
+    await commit_now(env, [Window(0, 100, 120), Window(0, 500, 520), None, None])
+    await env.run(3)
+    if value(dut.windows_closed) != 0b11:
+        env.fail(f"windows_closed {value(dut.windows_closed):04b} after the second commit")
+    env.bist.rate = 0.0
+    await env.step()
+    if not env.ctrl.bist_outstanding():
+        env.fail("no BIST request at the controller at the soft reset")
+    env.soft_reset = 1
+    await env.run(2)
+    env.bist.forget()
+    env.windows_busy = 0
+    env.engine_idle = 1
+    await env.step()
+    cycles = 0
+    while value(dut.soft_reset_busy) and cycles < 2000:
+        if value(dut.windows_closed) != 0b11:
+            env.fail(f"windows_closed {value(dut.windows_closed):04b} during the soft reset")
+            break
+        await env.step()
+        cycles += 1
+    await env.run(3)
+    if value(dut.windows_closed) != 0:
+        env.fail("holds not released after the soft reset ended")
+    dut._log.info("hold_per_window: soft reset busy for %d cycles", cycles)
+    if cycles < 20:
+        env.fail(f"soft reset busy for only {cycles} cycles")
+    await env.drain()
+    if env.fatal:
+        env.fail(f"fatal raised: {env.fatal}")
+    env.finish("hold_per_window")
+
+
+@cocotb.test()
+async def bist_back_to_back(dut):
+    """One BIST channel granted on consecutive cycles online while tokens last."""
+    env = Env(dut, seed=44)
+    env.share = 255
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (10, 40)
+    env.bist.target = (1, 0, 1000)
+    env.bist.rate = 1.0
+    for channel, read_only in [("r", True), ("b", False)]:
+        env.bist.read_only = read_only
+        await env.run(300)
+        start = env.cycle
+        await env.run(2000)
+        rate = bist_accepted(env, channel, start, env.cycle) / 2000
+        dut._log.info("bist_back_to_back: %s BIST grants per cycle: %.3f",
+                      "AR" if read_only else "AW", rate)
+        if rate < 0.9:
+            env.fail(f"BIST {'AR' if read_only else 'AW'} at {rate:.3f} grants a cycle")
+        env.bist.rate = 0.0
+        await env.run(100)
+        env.bist.rate = 1.0
+    await env.drain()
+    if env.fatal:
+        env.fail(f"fatal raised: {env.fatal}")
+    env.finish("bist_back_to_back")
+
+
+@cocotb.test()
+async def stage_commit_remap(dut):
+    """BIST requests taken into the stage on and before the activation edge keep their window."""
+    env = Env(dut, seed=45)
+    await env.start(windows=[Window(0, 100, 199), Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (20, 40)
+
+    # A request taken on the activation edge of a set that moves its window
+    loaded = {}
+
+    def present():
+        loaded["cycle"] = env.cycle
+        env.bist.planned.append(("read", address(0, 150, 1)))
+    env.on_announce = present
+    await commit_now(env, [Window(0, 300, 399), Window(1, 0, 1000), None, None])
+    env.on_announce = None
+    await env.run(40)
+    taken = [c for kind, a, c in env.bist.granted if a == address(0, 150, 1)]
+    if taken != [loaded.get("cycle", -2) + 1]:
+        env.fail(f"request taken in cycle {taken}, the commit was announced in "
+                 f"{loaded.get('cycle')}")
+    if not env.bist_sent(address(0, 150, 1)):
+        env.fail("request taken on the activation edge not granted")
+    await env.run(100)
+
+    # A request waiting in the stage across the activation edge
+    env.ctrl.ready_rate["ar"] = 0.0
+    waiting = [address(1, 20 + k) for k in range(2)] + [address(1, 500)]
+    env.bist.planned += [("read", a) for a in waiting]
+    await env.run(20)
+    if len(env.bist.reads) != 3 or env.bist_sent(address(1, 500)):
+        env.fail(f"{len(env.bist.reads)} BIST reads taken before the commit, expected 3")
+    await commit_now(env, [Window(0, 300, 399), Window(1, 400, 600), None, None])
+    await env.run(5)
+    env.ctrl.ready_rate["ar"] = 1.0
+    await env.run(60)
+    for addr in waiting:
+        if not env.bist_sent(addr):
+            env.fail(f"BIST read 0x{addr:x} not granted after the commit")
+    await env.drain()
+    if env.fatal:
+        env.fail(f"fatal raised: {env.fatal}")
+    env.finish("stage_commit_remap")
+
+
+@cocotb.test()
+async def stage_outside(dut):
+    """A head outside the BIST set stops the BIST with a request queued behind it."""
+    env = Env(dut, seed=46)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (20, 40)
+    env.ctrl.ready_rate["ar"] = 0.0
+    inside = [address(1, 10), address(1, 11)]
+    outside = address(2, 10)
+    behind = address(1, 12)
+    env.bist.planned += [("read", a) for a in inside + [outside, behind]]
+    await env.run(30)
+    if len(env.bist.reads) != 4:
+        env.fail(f"{len(env.bist.reads)} BIST reads taken, expected 4")
+    if env.outside_events != 1 or [code for _, code in env.fatal] != [ERR_OUTSIDE]:
+        env.fail(f"outside head: {env.outside_events} events, fatal {env.fatal}")
+    env.ctrl.ready_rate["ar"] = 1.0
+    await env.run(200)
+    for addr in inside:
+        if not env.bist_sent(addr):
+            env.fail(f"BIST read 0x{addr:x} granted before the outside head not sent")
+    for addr in [outside, behind]:
+        if env.bist_sent(addr):
+            env.fail(f"BIST read 0x{addr:x} sent after the outside head")
+    if env.ctrl.bist_outstanding() or not value(dut.bist_outstanding):
+        env.fail("stage entries not counted as presented")
+    env.soft_reset = 1
+    await env.run(2)
+    env.bist.forget()
+    await env.run(10)
+    if value(dut.bist_outstanding):
+        env.fail("BIST still presented after the soft reset")
+    env.fatal = []
+    env.outside_events = 0
+    env.bist.planned.append(("read", address(1, 13)))
+    await env.run(60)
+    if not env.bist_sent(address(1, 13)) or env.fatal:
+        env.fail("BIST read after the soft reset not served")
+    await env.drain()
+    env.finish("stage_outside")
+
+
+@cocotb.test()
+async def stage_soft_reset_full(dut):
+    """Soft reset with the stage full: its requests are dropped, a push in the pulse cycle is refused."""
+    env = Env(dut, seed=47)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (20, 40)
+    env.ctrl.ready_rate["ar"] = 0.0
+    reads = [address(1, 30 + k) for k in range(5)]
+    env.bist.planned += [("read", a) for a in reads]
+    await env.run(30)
+    if len(env.bist.reads) != 4 or env.bist.ar_current is None:
+        env.fail(f"{len(env.bist.reads)} BIST reads taken with the stage full, expected 4")
+    if value(dut.bist_ar_ready):
+        env.fail("stage ready while full")
+    env.ctrl.ready_rate["ar"] = 1.0
+
+    # The fifth read is offered in the pulse cycle, when the stage drains too
+    env.soft_reset = 1
+    await env.step()
+    await env.step()
+    if len(env.bist.reads) != 4 or env.bist.ar_current is None:
+        env.fail("stage took a request in the soft reset cycle")
+    env.bist.forget()
+    cycles = 0
+    await env.step()
+    while value(dut.soft_reset_busy) and cycles < 1000:
+        await env.step()
+        cycles += 1
+    await env.run(20)
+    sent = [a for a in reads if env.bist_sent(a)]
+    if sent != reads[:2]:
+        env.fail(f"controller took {[hex(a) for a in sent]}, expected the two granted reads")
+    if value(dut.bist_outstanding) or value(dut.stray_count):
+        env.fail("BIST presented or stray responses after the soft reset")
+    env.bist.planned.append(("read", address(1, 40)))
+    await env.run(60)
+    if not env.bist_sent(address(1, 40)):
+        env.fail("BIST read after the soft reset not served")
+    await env.drain()
+    env.finish("stage_soft_reset_full")

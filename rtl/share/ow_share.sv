@@ -25,15 +25,12 @@ module ow_share
 
   logic                           offline;
   logic                           bist_flush;
-  logic                           bist_stopped;
-  logic                           bist_base;
   logic                           bist_ar_allowed;
   logic                           bist_aw_allowed;
   logic [      1:0]               refuse_resp;
   logic [PORTS-1:0][WEIGHT_W-1:0] weight;
 
   assign offline     = cfg.mode == MODE_OFFLINE;
-  assign bist_base   = rst_n && !bist_flush && !bist_stopped;
   assign refuse_resp = offline ? RESP_SLVERR : RESP_DECERR;
   assign weight      = {cfg.weight_cpu, cfg.weight_tm};
 
@@ -171,39 +168,43 @@ module ow_share
   // ==========================================================================
   // Tracking
   // ==========================================================================
-  logic [ READ_IDS-1:0]                                      bist_read_outstanding;
-  logic [WRITE_IDS-1:0]                                      bist_write_outstanding;
-  logic                                                      bist_ar_grant;
-  logic                                                      bist_aw_grant;
+  logic        [ READ_IDS-1:0]                                      bist_read_outstanding;
+  logic        [WRITE_IDS-1:0]                                      bist_write_outstanding;
+  logic                                                             bist_ar_grant;
+  logic                                                             bist_aw_grant;
+  logic                                                             stage_ar_valid;
+  bist_req_t                                                        stage_ar;
+  logic                                                             stage_aw_valid;
+  bist_write_t                                                      stage_aw;
 
   // Per port, R side then B side
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_room;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_forwarded;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_issue_seq;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_complete_seq;
-  logic [    PORTS-1:0]                                      ar_idle;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_room;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_forwarded;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_issue_seq;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_complete_seq;
-  logic [    PORTS-1:0]                                      aw_idle;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_outstanding;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_outstanding;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_complete_last;
-  logic [    PORTS-1:0][ MISSION_IDS-1:0]                    b_complete_last;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_room;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_forwarded;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_issue_seq;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_complete_seq;
+  logic        [    PORTS-1:0]                                      ar_idle;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_room;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    aw_forwarded;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_issue_seq;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_complete_seq;
+  logic        [    PORTS-1:0]                                      aw_idle;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_outstanding;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] aw_outstanding;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    ar_complete_last;
+  logic        [    PORTS-1:0][ MISSION_IDS-1:0]                    b_complete_last;
 
-  logic [    PORTS-1:0]                                      ar_forward_grant;
-  logic [    PORTS-1:0]                                      ar_local_grant;
-  logic [    PORTS-1:0]                                      aw_forward_grant;
-  logic [    PORTS-1:0]                                      aw_local_grant;
-  logic [    PORTS-1:0]                                      r_ctrl_done;
-  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    r_ctrl_done_id;
-  logic [    PORTS-1:0]                                      r_local_done;
-  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    r_local_done_id;
-  logic [    PORTS-1:0]                                      b_ctrl_done;
-  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    b_ctrl_done_id;
-  logic [    PORTS-1:0]                                      b_local_done;
-  logic [    PORTS-1:0][MISSION_ID_W-1:0]                    b_local_done_id;
+  logic        [    PORTS-1:0]                                      ar_forward_grant;
+  logic        [    PORTS-1:0]                                      ar_local_grant;
+  logic        [    PORTS-1:0]                                      aw_forward_grant;
+  logic        [    PORTS-1:0]                                      aw_local_grant;
+  logic        [    PORTS-1:0]                                      r_ctrl_done;
+  logic        [    PORTS-1:0][MISSION_ID_W-1:0]                    r_ctrl_done_id;
+  logic        [    PORTS-1:0]                                      r_local_done;
+  logic        [    PORTS-1:0][MISSION_ID_W-1:0]                    r_local_done_id;
+  logic        [    PORTS-1:0]                                      b_ctrl_done;
+  logic        [    PORTS-1:0][MISSION_ID_W-1:0]                    b_ctrl_done_id;
+  logic        [    PORTS-1:0]                                      b_local_done;
+  logic        [    PORTS-1:0][MISSION_ID_W-1:0]                    b_local_done_id;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_track
     ow_share_track u_ar_track (
@@ -267,9 +268,9 @@ module ow_share
       .clk            (clk),
       .rst_n          (rst_n),
       .weight         (weight),
-      .bist_valid     (bist.ar_valid),
-      .bist_id        (bist.ar_id),
-      .bist_addr      (bist.ar_addr),
+      .bist_valid     (stage_ar_valid),
+      .bist_id        (stage_ar.id),
+      .bist_addr      (stage_ar.addr),
       .bist_allowed   (bist_ar_allowed),
       .bist_room      (1'b1),
       .mission_valid  (ar_valid),
@@ -289,20 +290,19 @@ module ow_share
       .last_bist      (ar_last_bist)
   );
 
-  assign ar_grant      = ar_forward_grant | ar_local_grant;
-  assign bist.ar_ready = bist_ar_grant;
+  assign ar_grant    = ar_forward_grant | ar_local_grant;
 
-  assign ddr.arvalid   = ddr_ar_valid && rst_n;
-  assign ddr.arid      = ddr_ar.id;
-  assign ddr.araddr    = ddr_ar.addr;
-  assign ddr.arlen     = ddr_ar.len;
-  assign ddr.arsize    = ddr_ar.size;
-  assign ddr.arburst   = ddr_ar.burst;
-  assign ddr.arlock    = ddr_ar.lock;
-  assign ddr.arcache   = ddr_ar.cache;
-  assign ddr.arprot    = ddr_ar.prot;
-  assign ddr.arqos     = ddr_ar.qos;
-  assign ddr.aruser    = ddr_ar.raw;
+  assign ddr.arvalid = ddr_ar_valid && rst_n;
+  assign ddr.arid    = ddr_ar.id;
+  assign ddr.araddr  = ddr_ar.addr;
+  assign ddr.arlen   = ddr_ar.len;
+  assign ddr.arsize  = ddr_ar.size;
+  assign ddr.arburst = ddr_ar.burst;
+  assign ddr.arlock  = ddr_ar.lock;
+  assign ddr.arcache = ddr_ar.cache;
+  assign ddr.arprot  = ddr_ar.prot;
+  assign ddr.arqos   = ddr_ar.qos;
+  assign ddr.aruser  = ddr_ar.raw;
 
   // ==========================================================================
   // Write requests
@@ -316,23 +316,11 @@ module ow_share
   logic     [         PORTS-1:0][LOCAL_SLOT_W-1:0] b_free_slot;
   ddr_req_t                                        ddr_aw;
   logic                                            ddr_aw_valid;
-  logic                                            bist_write_valid;
-  logic     [               1:0]                   bist_write_ready;
+
   logic                                            worder_room;
   logic                                            bist_data_room;
   logic     [WORDER_COUNT_W-1:0]                   worder_count;
   logic     [BIST_W_COUNT_W-1:0]                   bist_data_count;
-
-  // AW and W of a BIST write are taken in one cycle, so a soft reset never
-  // leaves a W beat owed to the controller.
-  ow_join #(
-      .INPUTS(2)
-  ) u_bist_write (
-      .in_valid ({bist.w_valid, bist.aw_valid}),
-      .in_ready (bist_write_ready),
-      .out_valid(bist_write_valid),
-      .out_ready(bist_aw_grant)
-  );
 
   for (genvar p = 0; p < PORTS; p++) begin : g_aw_room
     assign aw_seq_room[p] = aw_room[p][aw_head[p].id];
@@ -343,9 +331,9 @@ module ow_share
       .clk            (clk),
       .rst_n          (rst_n),
       .weight         (weight),
-      .bist_valid     (bist_write_valid),
-      .bist_id        (bist.aw_id),
-      .bist_addr      (bist.aw_addr),
+      .bist_valid     (stage_aw_valid),
+      .bist_id        (stage_aw.req.id),
+      .bist_addr      (stage_aw.req.addr),
       .bist_allowed   (bist_aw_allowed),
       .bist_room      (worder_room && bist_data_room),
       .mission_valid  (aw_valid),
@@ -365,27 +353,25 @@ module ow_share
       .last_bist      (aw_last_bist)
   );
 
-  assign aw_grant      = aw_forward_grant | aw_local_grant;
-  assign bist.aw_ready = bist_write_ready[0];
-  assign bist.w_ready  = bist_write_ready[1];
+  assign aw_grant    = aw_forward_grant | aw_local_grant;
 
-  assign ddr.awvalid   = ddr_aw_valid && rst_n;
-  assign ddr.awid      = ddr_aw.id;
-  assign ddr.awaddr    = ddr_aw.addr;
-  assign ddr.awlen     = ddr_aw.len;
-  assign ddr.awsize    = ddr_aw.size;
-  assign ddr.awburst   = ddr_aw.burst;
-  assign ddr.awlock    = ddr_aw.lock;
-  assign ddr.awcache   = ddr_aw.cache;
-  assign ddr.awprot    = ddr_aw.prot;
-  assign ddr.awqos     = ddr_aw.qos;
-  assign ddr.awuser    = ddr_aw.raw;
+  assign ddr.awvalid = ddr_aw_valid && rst_n;
+  assign ddr.awid    = ddr_aw.id;
+  assign ddr.awaddr  = ddr_aw.addr;
+  assign ddr.awlen   = ddr_aw.len;
+  assign ddr.awsize  = ddr_aw.size;
+  assign ddr.awburst = ddr_aw.burst;
+  assign ddr.awlock  = ddr_aw.lock;
+  assign ddr.awcache = ddr_aw.cache;
+  assign ddr.awprot  = ddr_aw.prot;
+  assign ddr.awqos   = ddr_aw.qos;
+  assign ddr.awuser  = ddr_aw.raw;
 
   // ==========================================================================
   // Write data
   // ==========================================================================
   worder_tag_t worder_tag;
-  bist_w_t     bist_w_in;
+
   logic        ddr_w_valid;
   ddr_w_t      ddr_w;
 
@@ -398,7 +384,7 @@ module ow_share
     end
   end
 
-  assign bist_w_in = '{data: bist.w_data, check: bist.w_check};
+
 
   ow_share_worder u_worder (
       .clk        (clk),
@@ -407,7 +393,7 @@ module ow_share
       .push_tag   (worder_tag),
       .room       (worder_room),
       .bist_push  (bist_aw_grant),
-      .bist_beat  (bist_w_in),
+      .bist_beat  (stage_aw.w),
       .bist_room  (bist_data_room),
       .port_valid (w_valid),
       .port_ready (w_ready),
@@ -426,145 +412,70 @@ module ow_share
   assign ddr.wuser  = ddr_w.check;
 
   // ==========================================================================
-  // Read responses
+  // Responses
   // ==========================================================================
-  logic                    r_bist_deliver;
-  logic                    r_bist_retire;
-  logic [   BIST_ID_W-1:0] r_bist_id;
-  logic [       PORTS-1:0] r_route_valid;
-  logic [       PORTS-1:0] r_route_ready;
-  logic [MISSION_ID_W-1:0] r_route_id;
-  logic                    r_stray;
+  logic                 r_bist_deliver;
+  logic                 r_bist_retire;
+  logic [BIST_ID_W-1:0] r_bist_id;
+  logic                 b_bist_deliver;
+  logic                 b_bist_retire;
+  logic [BIST_ID_W-1:0] b_bist_id;
+  logic                 r_stray;
+  logic                 b_stray;
 
-  ow_share_route #(
-      .BIST_IDS(READ_IDS)
-  ) u_r_route (
-      .in_valid        (ddr_r_valid),
-      .in_ready        (ddr_r_ready),
-      .in_id           (ddr_r.id),
-      .in_last         (ddr_r.last),
-      .bist_outstanding(bist_read_outstanding),
-      .bist_flush      (bist_flush),
-      .bist_valid      (r_bist_deliver),
-      .bist_retire     (r_bist_retire),
-      .bist_id         (r_bist_id),
-      .port_forwarded  (ar_forwarded),
-      .port_valid      (r_route_valid),
-      .port_ready      (r_route_ready),
-      .port_id         (r_route_id),
-      .stray           (r_stray)
+  ow_share_resp u_resp (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ddr_r_valid           (ddr_r_valid),
+      .ddr_r_ready           (ddr_r_ready),
+      .ddr_r                 (ddr_r),
+      .ddr_b_valid           (ddr_b_valid),
+      .ddr_b_ready           (ddr_b_ready),
+      .ddr_b                 (ddr_b),
+      .bist_read_outstanding (bist_read_outstanding),
+      .bist_write_outstanding(bist_write_outstanding),
+      .bist_flush            (bist_flush),
+      .r_bist_deliver        (r_bist_deliver),
+      .r_bist_retire         (r_bist_retire),
+      .r_bist_id             (r_bist_id),
+      .b_bist_deliver        (b_bist_deliver),
+      .b_bist_retire         (b_bist_retire),
+      .b_bist_id             (b_bist_id),
+      .r_stray               (r_stray),
+      .b_stray               (b_stray),
+      .ar_local_grant        (ar_local_grant),
+      .ar_head               (ar_head),
+      .ar_issue_seq          (ar_issue_seq),
+      .ar_complete_seq       (ar_complete_seq),
+      .ar_complete_last      (ar_complete_last),
+      .ar_forwarded          (ar_forwarded),
+      .aw_local_grant        (aw_local_grant),
+      .aw_head               (aw_head),
+      .aw_issue_seq          (aw_issue_seq),
+      .aw_complete_seq       (aw_complete_seq),
+      .b_complete_last       (b_complete_last),
+      .aw_forwarded          (aw_forwarded),
+      .refuse_resp           (refuse_resp),
+      .r_local_room          (r_local_room),
+      .b_local_room          (b_local_room),
+      .b_free_slot           (b_free_slot),
+      .local_w_done          (local_w_done),
+      .local_w_slot          (local_w_slot),
+      .r_valid               (r_valid),
+      .r_ready               (r_ready),
+      .r_beat                (r_beat),
+      .b_valid               (b_valid),
+      .b_ready               (b_ready),
+      .b_beat                (b_beat),
+      .r_ctrl_done           (r_ctrl_done),
+      .r_ctrl_done_id        (r_ctrl_done_id),
+      .r_local_done          (r_local_done),
+      .r_local_done_id       (r_local_done_id),
+      .b_ctrl_done           (b_ctrl_done),
+      .b_ctrl_done_id        (b_ctrl_done_id),
+      .b_local_done          (b_local_done),
+      .b_local_done_id       (b_local_done_id)
   );
-
-  for (genvar p = 0; p < PORTS; p++) begin : g_r_local
-    logic [LOCAL_SLOT_W-1:0] r_free_slot_unused;
-
-    ow_share_local #(
-        .READ  (1'b1),
-        .DATA_W(AXI_DATA_W)
-    ) u_r_local (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .accept_valid (ar_local_grant[p]),
-        .accept_id    (ar_head[p].id),
-        .accept_seq   (ar_issue_seq[p][ar_head[p].id]),
-        .accept_len   (ar_head[p].len),
-        .accept_last  (ar_head[p].last_fragment),
-        .accept_resp  (refuse_resp),
-        .room         (r_local_room[p]),
-        .free_slot    (r_free_slot_unused),
-        .w_done       (1'b0),
-        .w_done_slot  ('0),
-        .complete_seq (ar_complete_seq[p]),
-        .complete_last(ar_complete_last[p]),
-        .ctrl_valid   (r_route_valid[p]),
-        .ctrl_ready   (r_route_ready[p]),
-        .ctrl_id      (r_route_id),
-        .ctrl_resp    (ddr_r.resp),
-        .ctrl_last    (ddr_r.last),
-        .ctrl_data    (ddr_r.data),
-        .out_valid    (r_valid[p]),
-        .out_ready    (r_ready[p]),
-        .out_id       (r_beat[p].id),
-        .out_resp     (r_beat[p].resp),
-        .out_last     (r_beat[p].last),
-        .out_data     (r_beat[p].data),
-        .ctrl_done    (r_ctrl_done[p]),
-        .ctrl_done_id (r_ctrl_done_id[p]),
-        .local_done   (r_local_done[p]),
-        .local_done_id(r_local_done_id[p])
-    );
-  end
-
-  // ==========================================================================
-  // Write responses
-  // ==========================================================================
-  logic                    b_bist_deliver;
-  logic                    b_bist_retire;
-  logic [   BIST_ID_W-1:0] b_bist_id;
-  logic [       PORTS-1:0] b_route_valid;
-  logic [       PORTS-1:0] b_route_ready;
-  logic [MISSION_ID_W-1:0] b_route_id;
-  logic                    b_stray;
-
-  ow_share_route #(
-      .BIST_IDS(WRITE_IDS)
-  ) u_b_route (
-      .in_valid        (ddr_b_valid),
-      .in_ready        (ddr_b_ready),
-      .in_id           (ddr_b.id),
-      .in_last         (1'b1),
-      .bist_outstanding(bist_write_outstanding),
-      .bist_flush      (bist_flush),
-      .bist_valid      (b_bist_deliver),
-      .bist_retire     (b_bist_retire),
-      .bist_id         (b_bist_id),
-      .port_forwarded  (aw_forwarded),
-      .port_valid      (b_route_valid),
-      .port_ready      (b_route_ready),
-      .port_id         (b_route_id),
-      .stray           (b_stray)
-  );
-
-  for (genvar p = 0; p < PORTS; p++) begin : g_b_local
-    logic unused_last;
-    logic unused_data;
-
-    ow_share_local #(
-        .READ  (1'b0),
-        .DATA_W(1)
-    ) u_b_local (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .accept_valid (aw_local_grant[p]),
-        .accept_id    (aw_head[p].id),
-        .accept_seq   (aw_issue_seq[p][aw_head[p].id]),
-        .accept_len   (8'd0),
-        .accept_last  (aw_head[p].last_fragment),
-        .accept_resp  (refuse_resp),
-        .room         (b_local_room[p]),
-        .free_slot    (b_free_slot[p]),
-        .w_done       (local_w_done[p]),
-        .w_done_slot  (local_w_slot[p]),
-        .complete_seq (aw_complete_seq[p]),
-        .complete_last(b_complete_last[p]),
-        .ctrl_valid   (b_route_valid[p]),
-        .ctrl_ready   (b_route_ready[p]),
-        .ctrl_id      (b_route_id),
-        .ctrl_resp    (ddr_b.resp),
-        .ctrl_last    (1'b1),
-        .ctrl_data    (1'b0),
-        .out_valid    (b_valid[p]),
-        .out_ready    (b_ready[p]),
-        .out_id       (b_beat[p].id),
-        .out_resp     (b_beat[p].resp),
-        .out_last     (unused_last),
-        .out_data     (unused_data),
-        .ctrl_done    (b_ctrl_done[p]),
-        .ctrl_done_id (b_ctrl_done_id[p]),
-        .local_done   (b_local_done[p]),
-        .local_done_id(b_local_done_id[p])
-    );
-  end
 
   // ==========================================================================
   // BIST tracking and responses
@@ -574,9 +485,9 @@ module ow_share
       .rst_n            (rst_n),
       .soft_reset       (ctl.soft_reset),
       .ar_grant         (bist_ar_grant),
-      .ar_id            (bist.ar_id),
+      .ar_id            (stage_ar.id),
       .aw_grant         (bist_aw_grant),
-      .aw_id            (bist.aw_id),
+      .aw_id            (stage_aw.req.id),
       .r_deliver        (r_bist_deliver),
       .r_retire         (r_bist_retire),
       .r_id             (r_bist_id),
@@ -604,273 +515,141 @@ module ow_share
   );
 
   // ==========================================================================
-  // Stray responses
+  // Firewall, BIST window check and token bucket
   // ==========================================================================
-  logic [31:0] stray_count;
-  logic        stray_event;
-  logic [ 1:0] stray_beats;
+  localparam int unsigned BUCKET_W = 12;
 
-  assign stray_beats = 2'(r_stray) + 2'(b_stray);
+  logic                                                                    bist_outstanding;
+  logic                                                                    drain_busy;
+  logic    [   WINDOWS-1:0]                                                held;
+  window_t [   WINDOWS-1:0]                                                held_windows;
+  logic    [   WINDOWS-1:0]                                                draining;
+  logic    [           1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count;
+  logic    [   WINDOWS-1:0]                                                release_hold;
+  logic    [           1:0]                                                stage_allowed;
+  logic                                                                    refill_held;
+  logic    [     PORTS-1:0]                                                r_untaken;
+  logic    [     PORTS-1:0]                                                b_untaken;
+  logic    [  BUCKET_W-1:0]                                                bucket_level;
+  logic                                                                    outside_event;
+  logic                                                                    violation_event;
+  logic    [          31:0]                                                violation_count;
+  logic    [AXI_ADDR_W-1:0]                                                violation_addr;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stray_count <= '0;
-      stray_event <= 1'b0;
-    end else begin
-      stray_event <= stray_beats != '0;
-      if (stray_count > ~32'(stray_beats)) begin
-        stray_count <= '1;
-      end else begin
-        stray_count <= stray_count + 32'(stray_beats);
-      end
-    end
-  end
+  assign r_untaken = {cpu.rvalid && !cpu.rready, tm.rvalid && !tm.rready};
+  assign b_untaken = {cpu.bvalid && !cpu.bready, tm.bvalid && !tm.bready};
 
-  assign ctl.stray_count = stray_count;
-  assign ctl.ev_stray    = stray_event;
-
-  // ==========================================================================
-  // Offline drain status
-  // ==========================================================================
-  logic mission_drained;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mission_drained <= 1'b0;
-    end else begin
-      mission_drained <= offline && (&ar_idle) && (&aw_idle);
-    end
-  end
-
-  assign run.mission_drained = mission_drained;
-
-  // ==========================================================================
-  // Window decode lanes
-  // ==========================================================================
-  localparam int unsigned MISSION_LANES = 4;
-  localparam int unsigned BIST_LANES = 2;
-  localparam int unsigned BIST_AR = 0;
-  localparam int unsigned BIST_AW = 1;
-
-  logic [MISSION_LANES-1:0] mission_closed;
-  logic [   BIST_LANES-1:0] bist_valid;
-  logic [   BIST_LANES-1:0] bist_grant;
-  logic [   BIST_LANES-1:0] bist_decided;
-  logic [   BIST_LANES-1:0] bist_allowed;
-
-  // Lanes 2p and 2p+1 carry the AR and AW heads of port p, lanes 4 and 5
-  // the BIST requests
-  for (genvar p = 0; p < PORTS; p++) begin : g_lane
-    assign fwdec.addr[2*p]   = ar_head[p].addr;
-    assign fwdec.addr[2*p+1] = aw_head[p].addr;
-  end
-
-  assign fwdec.addr[MISSION_LANES+BIST_AR] = bist.ar_addr;
-  assign fwdec.addr[MISSION_LANES+BIST_AW] = bist.aw_addr;
-  assign bist_valid                        = {bist.aw_valid, bist.ar_valid};
-  assign bist_grant                        = {bist_aw_grant, bist_ar_grant};
-
-  // ==========================================================================
-  // Windows, drain and hold
-  // ==========================================================================
-  logic                                                                 bist_outstanding;
-  logic                                                                 drain_busy;
-  logic    [WINDOWS-1:0]                                                held;
-  window_t [WINDOWS-1:0]                                                held_windows;
-  logic    [WINDOWS-1:0]                                                draining;
-  logic    [        1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count;
-  logic                                                                 release_hold;
-
-  // A presented request counts as outstanding, so a hold is released only
-  // with no BIST request anywhere between the engine and the controller.
-  assign bist_outstanding = (bist_read_outstanding != '0) || (bist_write_outstanding != '0)
-      || bist.ar_valid || bist.aw_valid;
-
-  ow_share_win #(
-      .MISSION_LANES(MISSION_LANES),
-      .BIST_LANES   (BIST_LANES),
-      .CHANNELS     (2)
-  ) u_win (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .windows       (cfg.windows),
-      .commit        (cfg.window_commit),
-      .changed       (cfg.window_changed),
-      .added         (cfg.window_new),
-      .lane_rank     (fwdec.rank),
-      .lane_row      (fwdec.row),
-      .mission_closed(mission_closed),
-      .bist_valid    (bist_valid),
-      .bist_grant    (bist_grant),
-      .bist_decided  (bist_decided),
-      .bist_allowed  (bist_allowed),
-      .ar_outstanding(ar_outstanding),
-      .aw_outstanding(aw_outstanding),
-      .ar_forward    (ar_forward_grant),
-      .ar_forward_id ({ar_head[PORT_CPU].id, ar_head[PORT_TM].id}),
-      .aw_forward    (aw_forward_grant),
-      .aw_forward_id ({aw_head[PORT_CPU].id, aw_head[PORT_TM].id}),
-      .r_done        (r_ctrl_done),
-      .r_done_id     (r_ctrl_done_id),
-      .b_done        (b_ctrl_done),
-      .b_done_id     (b_ctrl_done_id),
-      .bist_busy     (bist_outstanding),
-      .engine_idle   (run.engine_idle),
-      .drain_busy    (drain_busy),
-      .held          (held),
-      .held_windows  (held_windows),
-      .draining      (draining),
-      .drain_count   (drain_count),
-      .release_hold  (release_hold)
+  ow_share_online #(
+      .BUCKET_W(BUCKET_W)
+  ) u_online (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .offline             (offline),
+      .windows             (cfg.windows),
+      .window_commit       (cfg.window_commit),
+      .window_changed      (cfg.window_changed),
+      .window_new          (cfg.window_new),
+      .share               (cfg.share),
+      .run_active          (run.run_active),
+      .engine_idle         (run.engine_idle),
+      .windows_busy        (run.windows_busy),
+      .soft_reset          (ctl.soft_reset),
+      .soft_reset_busy     (ctl.soft_reset_busy),
+      .fwdec               (fwdec),
+      .ar_valid            (ar_valid),
+      .ar_head             (ar_head),
+      .aw_valid            (aw_valid),
+      .aw_head             (aw_head),
+      .ar_seq_room         (ar_seq_room),
+      .aw_seq_room         (aw_seq_room),
+      .r_local_room        (r_local_room),
+      .b_local_room        (b_local_room),
+      .r_untaken           (r_untaken),
+      .b_untaken           (b_untaken),
+      .ar_refuse           (ar_refuse),
+      .aw_refuse           (aw_refuse),
+      .ar_forward_grant    (ar_forward_grant),
+      .ar_local_grant      (ar_local_grant),
+      .aw_forward_grant    (aw_forward_grant),
+      .aw_local_grant      (aw_local_grant),
+      .ar_outstanding      (ar_outstanding),
+      .aw_outstanding      (aw_outstanding),
+      .r_ctrl_done         (r_ctrl_done),
+      .r_ctrl_done_id      (r_ctrl_done_id),
+      .b_ctrl_done         (b_ctrl_done),
+      .b_ctrl_done_id      (b_ctrl_done_id),
+      .bist_ar_valid       (bist.ar_valid),
+      .bist_ar_ready       (bist.ar_ready),
+      .bist_ar             ('{id: bist.ar_id, addr: bist.ar_addr}),
+      .bist_aw_valid       (bist.aw_valid),
+      .bist_aw_ready       (bist.aw_ready),
+      .bist_aw             ('{id: bist.aw_id, addr: bist.aw_addr}),
+      .bist_w_valid        (bist.w_valid),
+      .bist_w_ready        (bist.w_ready),
+      .bist_w              ('{data: bist.w_data, check: bist.w_check}),
+      .stage_ar_valid      (stage_ar_valid),
+      .stage_ar            (stage_ar),
+      .stage_aw_valid      (stage_aw_valid),
+      .stage_aw            (stage_aw),
+      .bist_ar_grant       (bist_ar_grant),
+      .bist_aw_grant       (bist_aw_grant),
+      .ar_bist_eligible    (ar_bist_eligible),
+      .bist_ids_outstanding((bist_read_outstanding != '0) || (bist_write_outstanding != '0)),
+      .bist_flush          (bist_flush),
+      .bist_ar_allowed     (bist_ar_allowed),
+      .bist_aw_allowed     (bist_aw_allowed),
+      .bist_outstanding    (bist_outstanding),
+      .ddr_w_beat          (ddr.wvalid && ddr.wready),
+      .ddr_r_beat          (ddr.rvalid && ddr.rready),
+      .violation_count     (violation_count),
+      .violation_addr      (violation_addr),
+      .violation_event     (violation_event),
+      .outside_event       (outside_event),
+      .drain_busy          (drain_busy),
+      .held                (held),
+      .held_windows        (held_windows),
+      .draining            (draining),
+      .drain_count         (drain_count),
+      .release_hold        (release_hold),
+      .stage_allowed       (stage_allowed),
+      .refill_held         (refill_held),
+      .bucket_level        (bucket_level)
   );
 
   assign ctl.drain_busy       = drain_busy;
   assign run.drain_busy       = drain_busy;
   assign ctl.windows_closed   = held;
   assign ctl.bist_outstanding = bist_outstanding;
+  assign ctl.violation_count  = violation_count;
+  assign ctl.ev_violation     = violation_event;
+  assign ctl.violation_addr   = violation_addr;
+  assign ctl.ev_outside       = outside_event;
 
   // ==========================================================================
-  // Firewall
+  // Stray count, offline drain and fatal errors
   // ==========================================================================
-  // Offline refuses every fragment. Online, a fragment is refused when its
-  // head lies in a closed window in the cycle of its grant.
-  for (genvar p = 0; p < PORTS; p++) begin : g_firewall
-    assign ar_refuse[p] = offline || mission_closed[2*p];
-    assign aw_refuse[p] = offline || mission_closed[2*p+1];
-  end
+  logic [31:0] stray_count;
+  logic        stray_event;
+  logic        mission_drained;
 
-  // Violations, AR before AW for the address
-  logic                  ar_violation;
-  logic                  aw_violation;
-  logic [          31:0] violation_count;
-  logic [          31:0] violation_plus_one;
-  logic [          31:0] violation_plus_two;
-  logic                  violation_event;
-  logic [AXI_ADDR_W-1:0] violation_addr;
-  logic [AXI_ADDR_W-1:0] ar_local_addr;
-  logic [AXI_ADDR_W-1:0] aw_local_addr;
-
-  assign ar_violation = !offline && (ar_local_grant != '0);
-  assign aw_violation = !offline && (aw_local_grant != '0);
-  assign ar_local_addr = ar_local_grant[PORT_CPU] ? ar_head[PORT_CPU].addr : ar_head[PORT_TM].addr;
-  assign aw_local_addr = aw_local_grant[PORT_CPU] ? aw_head[PORT_CPU].addr : aw_head[PORT_TM].addr;
-
-  assign violation_plus_one = (violation_count == '1) ? '1 : (violation_count + 32'd1);
-  assign violation_plus_two = (violation_count >= 32'hFFFF_FFFE) ? '1 : (violation_count + 32'd2);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      violation_count <= '0;
-      violation_event <= 1'b0;
-      violation_addr  <= '0;
-    end else begin
-      violation_event <= ar_violation || aw_violation;
-      if (ar_violation && aw_violation) begin
-        violation_count <= violation_plus_two;
-      end else if (ar_violation || aw_violation) begin
-        violation_count <= violation_plus_one;
-      end
-      if (ar_violation) begin
-        violation_addr <= ar_local_addr;
-      end else if (aw_violation) begin
-        violation_addr <= aw_local_addr;
-      end
-    end
-  end
-
-  assign ctl.violation_count = violation_count;
-  assign ctl.ev_violation    = violation_event;
-  assign ctl.violation_addr  = violation_addr;
-
-  // ==========================================================================
-  // Token bucket
-  // ==========================================================================
-  // A head held by its own port does not wait: no W beat yet (aw_valid low),
-  // its ID at the limit, or its local responder full.
-  localparam int unsigned BUCKET_W = 12;
-  localparam int unsigned BUCKET_FRACTION_W = 8;
-
-  logic                one_token;
-  logic                two_tokens;
-  logic [BUCKET_W-1:0] bucket_level;
-  logic [   PORTS-1:0] ar_waits;
-  logic [   PORTS-1:0] aw_waits;
-  logic                mission_waits;
-
-  for (genvar p = 0; p < PORTS; p++) begin : g_waits
-    assign ar_waits[p] = ar_valid[p] && ar_seq_room[p] && !(ar_refuse[p] && !r_local_room[p]);
-    assign aw_waits[p] = aw_valid[p] && aw_seq_room[p] && !(aw_refuse[p] && !b_local_room[p]);
-  end
-
-  assign mission_waits = (ar_waits != '0) || (aw_waits != '0);
-
-  ow_share_bucket #(
-      .LEVEL_W   (BUCKET_W),
-      .FRACTION_W(BUCKET_FRACTION_W)
-  ) u_bucket (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (ctl.soft_reset),
-      .share        (cfg.share),
-      .w_beat       (ddr.wvalid && ddr.wready),
-      .r_beat       (ddr.rvalid && ddr.rready),
-      .mission_waits(mission_waits),
-      .ar_spend     (bist_ar_grant && !offline),
-      .aw_spend     (bist_aw_grant && !offline),
-      .one_token    (one_token),
-      .two_tokens   (two_tokens),
-      .level        (bucket_level)
+  ow_share_status u_status (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .offline        (offline),
+      .ar_idle        (ar_idle),
+      .aw_idle        (aw_idle),
+      .r_stray        (r_stray),
+      .b_stray        (b_stray),
+      .outside_event  (outside_event),
+      .stray_count    (stray_count),
+      .stray_event    (stray_event),
+      .mission_drained(mission_drained),
+      .fatal          (run.fatal),
+      .fatal_code     (run.fatal_code)
   );
 
-  // ==========================================================================
-  // BIST window check
-  // ==========================================================================
-  // A BIST request may be granted online once its lane has decided it lies
-  // in the BIST set and a token is there. With less than two tokens an
-  // eligible BIST read keeps the BIST write out of AW arbitration, so a
-  // waiting mission fragment takes that AW grant.
-  logic ar_outside;
-  logic aw_outside;
-  logic outside_event;
-
-  assign bist_ar_allowed = offline ? (bist_base && run.run_active)
-      : (bist_base && bist_decided[BIST_AR] && bist_allowed[BIST_AR] && one_token);
-  assign bist_aw_allowed = offline ? (bist_base && run.run_active)
-      : (bist_base && bist_decided[BIST_AW] && bist_allowed[BIST_AW] && one_token
-         && (two_tokens || !ar_bist_eligible));
-
-  assign ar_outside = !offline && bist_base && bist.ar_valid
-      && bist_decided[BIST_AR] && !bist_allowed[BIST_AR];
-  assign aw_outside = !offline && bist_base && bist.aw_valid
-      && bist_decided[BIST_AW] && !bist_allowed[BIST_AW];
-
-  // The BIST stays stopped until a reset clears the engine, so one request
-  // outside raises one event.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bist_stopped  <= 1'b0;
-      outside_event <= 1'b0;
-    end else begin
-      bist_stopped  <= !ctl.soft_reset && (bist_stopped || ar_outside || aw_outside);
-      outside_event <= ar_outside || aw_outside;
-    end
-  end
-
-  assign ctl.ev_outside = outside_event;
-
-  // ==========================================================================
-  // Fatal errors
-  // ==========================================================================
-  assign run.fatal = stray_event || outside_event;
-
-  always_comb begin
-    if (outside_event) begin
-      run.fatal_code = ERR_OUTSIDE;
-    end else if (stray_event) begin
-      run.fatal_code = ERR_STRAY;
-    end else begin
-      run.fatal_code = ERR_NONE;
-    end
-  end
+  assign ctl.stray_count     = stray_count;
+  assign ctl.ev_stray        = stray_event;
+  assign run.mission_drained = mission_drained;
 
 endmodule
