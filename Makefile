@@ -167,10 +167,12 @@ pnr-%:
 pnr-source:
 	$(PNR_SOURCE_COMMAND)
 
+# Synthesis of ow_top, then the reset check and a short March C- run with
+# faults on its netlist. PNR_CORES sets the threads of both.
 gates:
 	rm -rf $(GATES)
 	mkdir -p $(GATES)
-	$(GATES_SYNTH_COMMAND)
+	began=$$(date +%s); $(GATES_SYNTH_COMMAND); echo "synthesis $$(( $$(date +%s) - began )) s"
 	$(GATES_COMMAND)
 
 clean:
