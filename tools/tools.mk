@@ -59,7 +59,7 @@ GATES_SYNTH_COMMAND = cd $(PNR_SOURCE) && gatesyn $(CURDIR)/tools/synth.tcl $(TO
   $(CURDIR)/$(SDC) $(abspath $(GATES)) $(PNR_CORES) $(SLOW_LIBS) $(MACRO_LIBS) \
   > $(abspath $(GATES))/synth.log 2>&1 || { tail -20 $(GATES)/synth.log; exit 1; }
 GATES_COMMAND = python3 tools/gates.py --netlist $(GATES)/$(TOP).v --output $(GATES) \
-  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --threads $(PNR_CORES)
 
 # Private copy of the RTL, checked as by the elab target
 PNR_SOURCE_COMMAND = rm -rf $(PNR)/source && mkdir -p $(PNR)/source/dv/models && \
