@@ -57,7 +57,7 @@ def read_results(path):
 
 # Without --two-state every register of the netlist begins unknown. Timing
 # checks are off because the run has no delays. The March run simulates
-# about 6.5 us, which took 8 minutes on three threads of a loaded machine.
+# about 6.5 us, which took 8 to 11 minutes on three threads of a loaded machine.
 def run(name, module, test, filelist, output, timeout, threads):
     work = output / name
     work.mkdir(parents=True, exist_ok=True)
