@@ -2,112 +2,129 @@
 -- ow_window.m : quarantine window commit, drain, hold and firewall
 -- ============================================================================
 
--- One window over two rows, whose value is none, row 0, row 1 or both rows.
--- Software commits any value at any time. A committed set waits as the
--- pending set while a drain is in progress or while the window is changed and
--- its old version is still held, and a later commit replaces it. Activation,
--- the move of the old version into the held slot and the drain snapshot are
--- one step, as ow_share must treat the cycle of the commit pulse.
+-- Two windows over two rows, each of value none, row 0, row 1 or both rows,
+-- so the windows may overlap. Software commits a set that changes one window
+-- while no set is pending. The set waits as the pending set while a drain is
+-- in progress or while a window that it changes still has its old version in
+-- the held slot. The commit pulse, the activation edge, the load of the held
+-- slots, the drain snapshot and the remap of the BIST stage are one step.
 --
--- One mission port and one mission ID send read bursts of two fragments to
--- one row, with at most two bursts and three fragments outstanding. The
--- firewall refuses a fragment at its grant when its row is in the active or
--- the held window, and a refused fragment is answered locally. Granted
--- fragments pass a controller stage in order, and the controller answers the
--- mission ID in order and the BIST ID at any point between. Fragment answers
--- merge in order into one response per burst, with rlast on its last
--- fragment. A new window starts a drain that counts the fragments granted and
--- not yet answered, those still in the controller stage included, taken after
--- any completion of the same cycle.
+-- One mission port and one mission ID send single-fragment reads to one row,
+-- one at a time, and a read is granted as it is made. The firewall refuses a
+-- fragment at its grant when its row lies in an active or a held window, and
+-- a refused fragment is answered locally. A granted
+-- fragment passes the controller stage, and the controller answers the
+-- mission ID in order and the BIST ops in any order between. A new window
+-- starts a drain that counts the fragments granted and not yet answered, the
+-- controller stage included, taken after any completion of the same cycle.
 --
--- The BIST has one ID and runs one element over the rows of the active
--- window, one op at a time. ow_issue presents the op to ow_share, which
--- checks it against the BIST set (the active window unless it drains, and the
--- held window), and the presented op then waits any time for a token before
--- its grant to the controller. A presented op counts as outstanding for the
--- hold and for the soft reset. An element starts only when no drain is in
--- progress. A commit that changes the window in use stops the run with the
--- window change error, and ops already emitted complete in the held old
--- version. ABORT drops an op not yet presented. The soft reset clears the
--- sequencer and ow_issue, which withdraws a presented op, and is allowed
--- once, so a run must also be able to complete without it.
+-- The BIST runs elements whose range is one row or both rows and lies in an
+-- active window. The windows that hold the whole range at the start are the
+-- windows in use. A run goes on from one element to the next, fenced or not,
+-- and a fenced start that leaves a window waits until the engine is empty.
+-- An endless run is a diagnostic loop on one range that software neither
+-- aborts nor resets. Ops pass one engine slot (sequencer, ow_addr and
+-- ow_issue), the two-entry BIST stage of ow_share, whose hits are taken at the
+-- load and remapped on the activation edge, and the controller, with at most
+-- two ops allocated. A stage head waits any time for a token.
 --
--- The invariants are that no mission fragment in the controller stage or at
--- the controller lies in a closed window unless that window drains, that a
--- mission fragment and a BIST request never sit in one row together, that
--- every BIST request presented or at the controller lies in the BIST set,
--- and that the drain count never exceeds the fragments it waits for. Any
--- response that its receiver does not expect, out of order or with rlast in
--- the wrong place, is an error. A run, a drain, a hold and a pending set must
--- always be able to complete. The covers show that a stopped run finishing in
--- the held window, a drained fragment in the controller stage, a burst cut by
--- a commit and a pending set held back by a hold are all reached.
+-- The busy mask follows the windows in use and is cleared when the run ends
+-- with the engine empty or at a soft reset. A held slot is released when its
+-- window is not busy and no soft reset is in progress, or when the whole BIST
+-- is idle. The busy mask is registered, so an element start is ordered after
+-- a release that is already due. A commit that changes a window in use stops
+-- the run with the window change error, and the op in the engine slot then
+-- either completes in the held old version or is dropped by the halt. ABORT
+-- drops the op in the engine slot. The soft reset clears the sequencer, the
+-- engine slot and the stage, and the ops at the controller become orphans
+-- that hold SRST_BUSY. It is allowed once, so a run must also be able to
+-- complete without it.
 --
--- Left out are more than one window, rank and the address map, write data
--- and the W channel, AR and AW as separate channels, the bucket level and the
--- share (a token may arrive in any step), port arbitration and the wait bound,
--- offline and diagnostic mode, loops and fences, more than one BIST op in
--- flight, and the local responder's capacity.
+-- Left out, to keep the run under five minutes: more than two windows or
+-- rows, a commit that changes both windows or replaces a pending set, bursts
+-- of more than one fragment and more than one mission request outstanding
+-- (the burst merge and rlast), rank and the address map, write data and the
+-- W channel, AR and AW as separate channels (each has its own stage with the
+-- same rules), the bucket level and the wait bound, the second mission port,
+-- offline mode, hammer and pause, the issue unit's fence and row order, more
+-- than two BIST ops allocated, the fatal stop of an illegal program, and the
+-- local responder's capacity.
 
 const
   NROW      : 2;
-  MAXF      : 3;
-  MAXB      : 2;
+  NWIN      : 2;
+  MAXF      : 1;
+  MAXB      : 1;
+  NOPS      : 2;
+  DEPTH     : 2;
   SRST_USES : 1;
 
 type
   row_t      : 0..NROW-1;
   pos_t      : 0..NROW;
-  tag_t      : 0..1;
+  widx_t     : scalarset(NWIN);
+  tag_t      : 0..MAXB-1;
   fidx_t     : 0..MAXF-1;
   fcount_t   : 0..MAXF;
-  bcount_t   : 0..MAXB;
+  rcount_t   : 0..MAXB;
+  ocount_t   : 0..NOPS;
+  sidx_t     : 0..DEPTH-1;
+  scount_t   : 0..DEPTH;
 
   win_t      : enum { W_NONE, W_ROW0, W_ROW1, W_BOTH };
   frag_st_t  : enum { F_LOCAL, F_STAGE, F_CTRL, F_DONE };
   seq_st_t   : enum { S_IDLE, S_RUN, S_STOP };
-  issue_st_t : enum { B_FREE, B_WAIT, B_SENT };
+
+  set_t      : array [widx_t] of win_t;
+  mask_t     : array [widx_t] of boolean;
 
   frag_t : record
     st      : frag_st_t;
     row     : row_t;
-    last    : boolean;
     tag     : tag_t;
+  end;
+
+  entry_t : record
+    row        : row_t;
+    hit_active : mask_t;
+    hit_held   : mask_t;
   end;
 
 var
   -- windows
-  active        : win_t;
-  held          : win_t;
-  pending       : win_t;
+  active        : set_t;
+  held          : set_t;
+  pending       : set_t;
   pending_valid : boolean;
-  draining      : boolean;
+  draining      : mask_t;
   drain_count   : fcount_t;
 
   -- mission initiator and port
   next_tag      : tag_t;
   expect_tag    : tag_t;
-  mid_burst     : boolean;
-  bursts_out    : bcount_t;
-  head_valid    : boolean;
-  head_row      : row_t;
-  head_second   : boolean;
-  head_tag      : tag_t;
+  requests_out  : rcount_t;
   frags         : array [fidx_t] of frag_t;
   frag_count    : fcount_t;
   ctrl_mission  : fcount_t;
 
-  -- BIST
+  -- sequencer
   seq           : seq_st_t;
   elem          : win_t;
+  elem_hits     : mask_t;
+  endless       : boolean;
   pos           : pos_t;
-  in_use        : boolean;
-  issue         : issue_st_t;
-  issue_row     : row_t;
-  offer_valid   : boolean;
-  offer_row     : row_t;
-  ctrl_bist     : boolean;
-  ctrl_bist_row : row_t;
+  in_use        : mask_t;
+  busy          : mask_t;
+
+  -- engine slot, BIST stage and controller
+  engine_valid  : boolean;
+  engine_row    : row_t;
+  stage         : array [sidx_t] of entry_t;
+  stage_count   : scount_t;
+  ctrl_ops      : array [row_t] of ocount_t;
+  orphans       : array [row_t] of ocount_t;
+
+  -- soft reset
   srst_busy     : boolean;
   srst_left     : 0..SRST_USES;
 
@@ -125,6 +142,16 @@ begin
   return false;
 end;
 
+function contains(w : win_t; range : win_t) : boolean;
+begin
+  switch range
+    case W_NONE : return false;
+    case W_ROW0 : return covers(w, 0);
+    case W_ROW1 : return covers(w, 1);
+  endswitch;
+  return w = W_BOTH;
+end;
+
 function first_row(w : win_t) : row_t;
 begin
   if w = W_ROW1 then return 1; endif;
@@ -139,12 +166,74 @@ end;
 
 function closed(r : row_t) : boolean;
 begin
-  return covers(active, r) | covers(held, r);
+  return exists w : widx_t do
+    covers(active[w], r) | covers(held[w], r)
+  endexists;
+end;
+
+function drained(r : row_t) : boolean;
+begin
+  return exists w : widx_t do
+    draining[w] & covers(active[w], r)
+  endexists;
+end;
+
+function any_draining() : boolean;
+begin
+  return exists w : widx_t do draining[w] endexists;
 end;
 
 function bist_set(r : row_t) : boolean;
 begin
-  return (covers(active, r) & !draining) | covers(held, r);
+  return exists w : widx_t do
+    (covers(active[w], r) & !draining[w]) | covers(held[w], r)
+  endexists;
+end;
+
+function changed(w : widx_t) : boolean;
+begin
+  return active[w] != W_NONE & pending[w] != active[w];
+end;
+
+function fresh(w : widx_t) : boolean;
+begin
+  return pending[w] != W_NONE & pending[w] != active[w];
+end;
+
+function hits_of(range : win_t) : mask_t;
+var m : mask_t;
+begin
+  for w : widx_t do
+    m[w] := contains(active[w], range);
+  endfor;
+  return m;
+end;
+
+function leaves(range : win_t) : boolean;
+begin
+  return exists w : widx_t do in_use[w] & !contains(active[w], range) endexists;
+end;
+
+function legal(range : win_t) : boolean;
+begin
+  return exists w : widx_t do contains(active[w], range) endexists;
+end;
+
+-- An op keeps its row closed through a window that the sequencer marks busy,
+-- or through any window while a soft reset waits for its orphans
+function kept_closed(r : row_t) : boolean;
+begin
+  return exists w : widx_t do
+    (busy[w] | srst_busy) & (covers(active[w], r) | covers(held[w], r))
+  endexists;
+end;
+
+function allowed(e : entry_t) : boolean;
+begin
+  return exists w : widx_t do
+    (e.hit_active[w] & active[w] != W_NONE & !draining[w]) |
+    (e.hit_held[w] & held[w] != W_NONE)
+  endexists;
 end;
 
 -- ============================================================================
@@ -173,9 +262,33 @@ begin
   return n;
 end;
 
-function bist_outstanding() : boolean;
+function ctrl_count() : ocount_t;
+var n : ocount_t;
 begin
-  return offer_valid | ctrl_bist;
+  n := 0;
+  for r : row_t do n := n + ctrl_ops[r] + orphans[r]; endfor;
+  return n;
+end;
+
+function orphan_count() : ocount_t;
+var n : ocount_t;
+begin
+  n := 0;
+  for r : row_t do n := n + orphans[r]; endfor;
+  return n;
+end;
+
+function ops_live() : ocount_t;
+var n : ocount_t;
+begin
+  n := stage_count + ctrl_count() - orphan_count();
+  if engine_valid then n := n + 1; endif;
+  return n;
+end;
+
+function engine_empty() : boolean;
+begin
+  return !engine_valid & stage_count = 0 & ctrl_count() = 0;
 end;
 
 function steps_left() : boolean;
@@ -183,17 +296,31 @@ begin
   return seq = S_RUN & pos <= last_row(elem);
 end;
 
-function engine_idle() : boolean;
+function release_due(w : widx_t) : boolean;
 begin
-  return issue != B_WAIT & !steps_left();
+  return held[w] != W_NONE & !busy[w] & !srst_busy;
+end;
+
+function any_release_due() : boolean;
+begin
+  return exists w : widx_t do release_due(w) endexists;
+end;
+
+function row_in_flight(r : row_t) : boolean;
+begin
+  if engine_valid & engine_row = r then return true; endif;
+  for s : sidx_t do
+    if s < stage_count & stage[s].row = r then return true; endif;
+  endfor;
+  return ctrl_ops[r] + orphans[r] > 0;
 end;
 
 function activation_allowed() : boolean;
 begin
-  if !pending_valid | draining then return false; endif;
-  if active != W_NONE & pending != active & held != W_NONE then
-    return false;
-  endif;
+  if !pending_valid | any_draining() then return false; endif;
+  for w : widx_t do
+    if changed(w) & held[w] != W_NONE then return false; endif;
+  endfor;
   return true;
 end;
 
@@ -202,36 +329,67 @@ begin
   undefine frags[i];
 end;
 
-procedure activate_set();
-var changed : boolean;
-var fresh   : boolean;
+-- A changed window moves to its held slot, and changed or new windows lose
+-- their active hit
+procedure remap(var active_mask : mask_t; var held_mask : mask_t);
 begin
-  changed := active != W_NONE & pending != active;
-  fresh   := pending != W_NONE & pending != active;
-  if changed then
-    held := active;
-    if in_use & seq = S_RUN then
-      seq := S_STOP;
+  for w : widx_t do
+    if changed(w) then
+      held_mask[w] := active_mask[w];
     endif;
-  endif;
-  if fresh then
+    if changed(w) | fresh(w) then
+      active_mask[w] := false;
+    endif;
+  endfor;
+end;
+
+procedure activate_set();
+var any_fresh : boolean;
+var stop      : boolean;
+begin
+  any_fresh := false;
+  stop := false;
+  for w : widx_t do
+    if fresh(w) then any_fresh := true; endif;
+    if changed(w) & in_use[w] then stop := true; endif;
+  endfor;
+
+  -- stage hits
+  for s : sidx_t do
+    if s < stage_count then
+      remap(stage[s].hit_active, stage[s].hit_held);
+    endif;
+  endfor;
+
+  -- held slots and drain
+  for w : widx_t do
+    if changed(w) then
+      assert held[w] = W_NONE "held slot loaded while it holds a window";
+      held[w] := active[w];
+    endif;
+  endfor;
+  if any_fresh then
     drain_count := granted_open();
-    draining := drain_count > 0;
+    for w : widx_t do
+      draining[w] := fresh(w) & drain_count > 0;
+    endfor;
   endif;
+
+  if stop & seq = S_RUN then
+    seq := S_STOP;
+  endif;
+
   active := pending;
-  pending := W_NONE;
+  for w : widx_t do pending[w] := W_NONE; endfor;
   pending_valid := false;
 end;
 
--- Fragment answers leave in request order, and the tracker's last bit puts
--- rlast on the last fragment of the burst. The initiator takes every answer
--- at once and checks it against its own bursts of two fragments.
+-- Fragment answers leave in request order, and the initiator takes every
+-- answer at once
 procedure merge();
-var last : boolean;
-var tag  : tag_t;
+var tag : tag_t;
 begin
   while frag_count > 0 & (frags[0].st = F_LOCAL | frags[0].st = F_DONE) do
-    last := frags[0].last;
     tag := frags[0].tag;
     for i : fidx_t do
       if i < MAXF - 1 then
@@ -241,17 +399,10 @@ begin
     clear_frag(MAXF - 1);
     frag_count := frag_count - 1;
 
-    assert bursts_out > 0 "response with no burst outstanding";
+    assert requests_out > 0 "response with no request outstanding";
     assert tag = expect_tag "response out of request order";
-    if !mid_burst then
-      assert !last "rlast before the last fragment of the burst";
-      mid_burst := true;
-    else
-      assert last "second fragment of a burst without rlast";
-      mid_burst := false;
-      expect_tag := 1 - expect_tag;
-      bursts_out := bursts_out - 1;
-    endif;
+    expect_tag := (expect_tag + 1) % MAXB;
+    requests_out := requests_out - 1;
   endwhile;
 end;
 
@@ -268,11 +419,26 @@ begin
   endfor;
   assert found "mission response with no fragment at the controller";
   ctrl_mission := ctrl_mission - 1;
-  if draining then
+  if any_draining() then
     drain_count := drain_count - 1;
-    if drain_count = 0 then draining := false; endif;
+    if drain_count = 0 then
+      for w : widx_t do draining[w] := false; endfor;
+    endif;
   endif;
   merge();
+end;
+
+procedure end_run();
+begin
+  seq := S_IDLE;
+  undefine elem;
+  undefine elem_hits;
+  endless := false;
+  pos := 0;
+  for w : widx_t do
+    in_use[w] := false;
+    busy[w] := false;
+  endfor;
 end;
 
 -- ============================================================================
@@ -281,35 +447,33 @@ end;
 
 startstate
 begin
-  active := W_NONE;
-  held := W_NONE;
-  pending := W_NONE;
+  for w : widx_t do
+    active[w] := W_NONE;
+    held[w] := W_NONE;
+    pending[w] := W_NONE;
+    draining[w] := false;
+  endfor;
   pending_valid := false;
-  draining := false;
   drain_count := 0;
 
   next_tag := 0;
   expect_tag := 0;
-  mid_burst := false;
-  bursts_out := 0;
-  head_valid := false;
-  undefine head_row;
-  head_second := false;
-  undefine head_tag;
+  requests_out := 0;
   for i : fidx_t do clear_frag(i); endfor;
   frag_count := 0;
   ctrl_mission := 0;
 
-  seq := S_IDLE;
-  undefine elem;
-  pos := 0;
-  in_use := false;
-  issue := B_FREE;
-  undefine issue_row;
-  offer_valid := false;
-  undefine offer_row;
-  ctrl_bist := false;
-  undefine ctrl_bist_row;
+  end_run();
+
+  engine_valid := false;
+  undefine engine_row;
+  undefine stage;
+  stage_count := 0;
+  for r : row_t do
+    ctrl_ops[r] := 0;
+    orphans[r] := 0;
+  endfor;
+
   srst_busy := false;
   srst_left := SRST_USES;
 end;
@@ -318,12 +482,13 @@ end;
 -- Software: commit
 -- ============================================================================
 
-ruleset v : win_t do
+ruleset w : widx_t; value : win_t do
   rule "commit"
-    !(pending_valid & pending = v)
+    !pending_valid & value != active[w]
   ==>
   begin
-    pending := v;
+    pending := active;
+    pending[w] := value;
     pending_valid := true;
   end;
 endruleset;
@@ -344,54 +509,39 @@ begin
   activate_set();
 end;
 
-rule "release hold"
-  held != W_NONE & !bist_outstanding() & engine_idle()
-==>
-begin
-  held := W_NONE;
-end;
+ruleset w : widx_t do
+  rule "release hold"
+    held[w] != W_NONE & ((!busy[w] & !srst_busy) | engine_empty())
+  ==>
+  begin
+    held[w] := W_NONE;
+  end;
+endruleset;
 
 -- ============================================================================
 -- Mission port
 -- ============================================================================
 
+-- The firewall decides at the grant with the windows of that cycle, so the
+-- request is granted as it is made
 ruleset r : row_t do
-  rule "mission burst"
-    !head_valid & bursts_out < MAXB
+  rule "mission grant"
+    requests_out < MAXB & frag_count < MAXF
   ==>
   begin
-    head_valid := true;
-    head_row := r;
-    head_second := false;
-    head_tag := next_tag;
-    next_tag := 1 - next_tag;
-    bursts_out := bursts_out + 1;
+    requests_out := requests_out + 1;
+    frags[frag_count].row := r;
+    frags[frag_count].tag := next_tag;
+    next_tag := (next_tag + 1) % MAXB;
+    if closed(r) then
+      frags[frag_count].st := F_LOCAL;
+    else
+      frags[frag_count].st := F_STAGE;
+    endif;
+    frag_count := frag_count + 1;
+    merge();
   end;
 endruleset;
-
-rule "mission grant"
-  head_valid & frag_count < MAXF
-==>
-begin
-  frags[frag_count].row := head_row;
-  frags[frag_count].last := head_second;
-  frags[frag_count].tag := head_tag;
-  if closed(head_row) then
-    frags[frag_count].st := F_LOCAL;
-  else
-    frags[frag_count].st := F_STAGE;
-  endif;
-  frag_count := frag_count + 1;
-  merge();
-  if head_second then
-    head_valid := false;
-    undefine head_row;
-    head_second := false;
-    undefine head_tag;
-  else
-    head_second := true;
-  endif;
-end;
 
 rule "mission to controller"
   exists i : fidx_t do i < frag_count & frags[i].st = F_STAGE endexists
@@ -416,112 +566,149 @@ begin
 end;
 
 -- ============================================================================
--- BIST: sequencer and ow_issue
+-- BIST: sequencer
 -- ============================================================================
 
-rule "start"
-  seq = S_IDLE & !srst_busy & active != W_NONE & !draining
-==>
-begin
-  seq := S_RUN;
-  elem := active;
-  pos := first_row(active);
-  in_use := true;
-end;
+ruleset range : win_t; loop : boolean do
+  rule "start"
+    range != W_NONE & seq = S_IDLE & !srst_busy & !any_draining() &
+    !any_release_due() & legal(range)
+  ==>
+  begin
+    seq := S_RUN;
+    elem := range;
+    elem_hits := hits_of(range);
+    endless := loop;
+    pos := first_row(range);
+    in_use := elem_hits;
+    busy := in_use;
+  end;
+endruleset;
+
+-- A fenced start that leaves a window of the earlier passes waits for the
+-- engine to empty, and any other start adds its windows to the mask
+ruleset range : win_t; fenced : boolean do
+  rule "next element"
+    range != W_NONE & seq = S_RUN & !steps_left() & !any_draining() &
+    !any_release_due() & legal(range) & (!endless | range = elem) &
+    (!fenced | !leaves(range) | engine_empty())
+  ==>
+  var hits : mask_t;
+  begin
+    hits := hits_of(range);
+    elem := range;
+    elem_hits := hits;
+    pos := first_row(range);
+    for w : widx_t do
+      if fenced then
+        in_use[w] := hits[w];
+      else
+        in_use[w] := in_use[w] | hits[w];
+      endif;
+    endfor;
+    busy := in_use;
+  end;
+endruleset;
 
 rule "step"
-  steps_left() & issue = B_FREE
+  steps_left() & !engine_valid & ops_live() < NOPS
 ==>
 begin
-  issue := B_WAIT;
-  issue_row := pos;
+  engine_valid := true;
+  engine_row := pos;
   pos := pos + 1;
 end;
 
 rule "run end"
-  (seq = S_STOP | (seq = S_RUN & !steps_left())) &
-  issue = B_FREE & !bist_outstanding()
+  ((seq = S_RUN & !steps_left() & !endless) | seq = S_STOP) & engine_empty()
 ==>
 begin
-  seq := S_IDLE;
-  undefine elem;
-  pos := 0;
-  in_use := false;
+  end_run();
 end;
 
 rule "abort"
-  seq = S_RUN
+  seq = S_RUN & !endless
 ==>
 begin
   seq := S_STOP;
-  in_use := false;
-  if issue = B_WAIT then
-    issue := B_FREE;
-    undefine issue_row;
-  endif;
+  engine_valid := false;
+  undefine engine_row;
+end;
+
+rule "halt"
+  seq = S_STOP & engine_valid
+==>
+begin
+  engine_valid := false;
+  undefine engine_row;
 end;
 
 rule "soft reset"
-  srst_left > 0 & !srst_busy & (seq != S_IDLE | issue != B_FREE)
+  srst_left > 0 & !srst_busy & !endless & (seq != S_IDLE | !engine_empty())
 ==>
 begin
   srst_left := srst_left - 1;
-  seq := S_IDLE;
-  undefine elem;
-  pos := 0;
-  in_use := false;
-  issue := B_FREE;
-  undefine issue_row;
-  offer_valid := false;
-  undefine offer_row;
-  srst_busy := bist_outstanding();
-end;
-
-rule "soft reset done"
-  srst_busy & !bist_outstanding()
-==>
-begin
-  srst_busy := false;
+  end_run();
+  engine_valid := false;
+  undefine engine_row;
+  undefine stage;
+  stage_count := 0;
+  for r : row_t do
+    orphans[r] := orphans[r] + ctrl_ops[r];
+    ctrl_ops[r] := 0;
+  endfor;
+  srst_busy := orphan_count() > 0;
 end;
 
 -- ============================================================================
--- BIST: offer to ow_share, grant and controller
+-- BIST: stage in ow_share and controller
 -- ============================================================================
 
-rule "bist offer"
-  issue = B_WAIT & !offer_valid & !srst_busy
+rule "stage load"
+  engine_valid & stage_count < DEPTH
 ==>
 begin
-  if !bist_set(issue_row) then
-    error "BIST request outside the BIST set on a legal program";
-  endif;
-  offer_valid := true;
-  offer_row := issue_row;
-  issue := B_SENT;
-  undefine issue_row;
+  stage[stage_count].row := engine_row;
+  for w : widx_t do
+    stage[stage_count].hit_active[w] := covers(active[w], engine_row);
+    stage[stage_count].hit_held[w] := covers(held[w], engine_row);
+  endfor;
+  stage_count := stage_count + 1;
+  engine_valid := false;
+  undefine engine_row;
 end;
 
 rule "bist grant"
-  offer_valid & !ctrl_bist
+  stage_count > 0 & allowed(stage[0])
 ==>
 begin
-  ctrl_bist := true;
-  ctrl_bist_row := offer_row;
-  offer_valid := false;
-  undefine offer_row;
+  if !bist_set(stage[0].row) then
+    error "BIST request granted outside the BIST set";
+  endif;
+  ctrl_ops[stage[0].row] := ctrl_ops[stage[0].row] + 1;
+  for s : sidx_t do
+    if s < DEPTH - 1 then stage[s] := stage[s + 1]; endif;
+  endfor;
+  undefine stage[DEPTH - 1];
+  stage_count := stage_count - 1;
 end;
 
-rule "bist response"
-  ctrl_bist
-==>
-begin
-  ctrl_bist := false;
-  undefine ctrl_bist_row;
-  if !srst_busy then
-    assert issue = B_SENT "BIST response that ow_issue does not expect";
-    issue := B_FREE;
-  endif;
-end;
+ruleset r : row_t do
+  rule "bist response"
+    ctrl_ops[r] > 0
+  ==>
+  begin
+    ctrl_ops[r] := ctrl_ops[r] - 1;
+  end;
+
+  rule "orphan response"
+    orphans[r] > 0
+  ==>
+  begin
+    orphans[r] := orphans[r] - 1;
+    srst_busy := orphan_count() > 0;
+  end;
+endruleset;
 
 -- ============================================================================
 -- Properties
@@ -530,19 +717,22 @@ end;
 invariant "no mission fragment at the controller in a closed window outside a drain"
   forall i : fidx_t do
     (i < frag_count & (frags[i].st = F_STAGE | frags[i].st = F_CTRL) &
-     closed(frags[i].row)) -> draining
+     closed(frags[i].row)) -> drained(frags[i].row)
   endforall;
 
-invariant "a mission fragment and a BIST request never share a row"
+invariant "a mission fragment and a BIST op never share a row"
   forall i : fidx_t do
     (i < frag_count & (frags[i].st = F_STAGE | frags[i].st = F_CTRL)) ->
-    (!(offer_valid & offer_row = frags[i].row) &
-     !(ctrl_bist & ctrl_bist_row = frags[i].row))
+    !row_in_flight(frags[i].row)
   endforall;
 
-invariant "every BIST request presented or at the controller lies in the BIST set"
-  (offer_valid -> bist_set(offer_row)) &
-  (ctrl_bist -> bist_set(ctrl_bist_row));
+invariant "every BIST op keeps its row closed through a busy window"
+  (engine_valid -> kept_closed(engine_row)) &
+  (forall s : sidx_t do s < stage_count -> kept_closed(stage[s].row) endforall) &
+  (forall r : row_t do ctrl_ops[r] + orphans[r] > 0 -> kept_closed(r) endforall);
+
+invariant "the stage head is never decided outside"
+  stage_count > 0 -> allowed(stage[0]);
 
 invariant "the drain waits for no more fragments than are open"
   drain_count <= granted_open();
@@ -550,30 +740,37 @@ invariant "the drain waits for no more fragments than are open"
 invariant "controller and share agree on the mission fragments"
   ctrl_mission = count_at_ctrl();
 
-liveness "a run can always complete"
-  seq = S_IDLE;
+-- One property, because the conjunction is the stronger check and the
+-- liveness pass grows with the number of properties
+liveness "runs, drains, holds and pending sets can always all complete"
+  (seq = S_IDLE | endless) & !any_draining() & !pending_valid &
+  forall w : widx_t do held[w] = W_NONE endforall;
 
-liveness "a drain can always complete"
-  !draining;
+cover "a window not in use is held while ops of the other window are out"
+  ctrl_count() > 0 & exists w : widx_t do exists other : widx_t do
+    w != other & held[w] != W_NONE & !busy[w] & busy[other]
+  endexists endexists;
 
-liveness "a held window is always released"
-  held = W_NONE;
+cover "a stage head allowed only by a remapped held hit"
+  stage_count > 0 & !srst_busy &
+  (forall w : widx_t do !stage[0].hit_active[w] endforall) &
+  (exists w : widx_t do stage[0].hit_held[w] & held[w] != W_NONE endexists);
 
-liveness "a pending set always becomes active"
-  !pending_valid;
-
-cover "a run stopped by a window change finishes in the held window"
-  seq = S_STOP & ctrl_bist & covers(held, ctrl_bist_row) &
-  !covers(active, ctrl_bist_row);
-
-cover "a fragment in the controller stage is drained"
-  draining & exists i : fidx_t do
-    i < frag_count & frags[i].st = F_STAGE & covers(active, frags[i].row)
+cover "a stopped run finishes an op in the held version"
+  seq = S_STOP & exists r : row_t do
+    ctrl_ops[r] > 0 & !(exists w : widx_t do covers(active[w], r) endexists)
   endexists;
 
-cover "a burst cut by a commit"
-  frag_count >= 2 & frags[0].st = F_CTRL & frags[1].st = F_LOCAL &
-  frags[1].tag = frags[0].tag;
+cover "a loop runs while the other window is changed"
+  endless & seq = S_RUN & exists w : widx_t do held[w] != W_NONE & !busy[w] endexists;
+
+cover "a soft reset leaves an orphan op in a held window"
+  srst_busy & exists w : widx_t do held[w] != W_NONE endexists;
+
+cover "a fragment in the controller stage is drained"
+  exists i : fidx_t do
+    i < frag_count & frags[i].st = F_STAGE & drained(frags[i].row)
+  endexists;
 
 cover "a pending set waits for a held window"
-  pending_valid & held != W_NONE & active != W_NONE & pending != active;
+  pending_valid & exists w : widx_t do changed(w) & held[w] != W_NONE endexists;
