@@ -31,8 +31,8 @@
 -- The busy mask follows the windows in use and is cleared when the run ends
 -- with the engine empty or at a soft reset. A held slot is released when its
 -- window is not busy and no soft reset is in progress, or when the whole BIST
--- is idle. The busy mask is registered, so an element start is ordered after
--- a release that is already due. A commit that changes a window in use stops
+-- is idle. A release and an element start that marks the same window busy
+-- may come in either order. A commit that changes a window in use stops
 -- the run with the window change error, and the op in the engine slot then
 -- either completes in the held old version or is dropped by the halt. ABORT
 -- drops the op in the engine slot. The soft reset clears the sequencer, the
@@ -42,13 +42,13 @@
 --
 -- Left out, to keep the run under five minutes: more than two windows or
 -- rows, a commit that changes both windows or replaces a pending set, bursts
--- of more than one fragment and more than one mission request outstanding
--- (the burst merge and rlast), rank and the address map, write data and the
--- W channel, AR and AW as separate channels (each has its own stage with the
--- same rules), the bucket level and the wait bound, the second mission port,
--- offline mode, hammer and pause, the issue unit's fence and row order, more
--- than two BIST ops allocated, the fatal stop of an illegal program, and the
--- local responder's capacity.
+-- of more than one fragment (the burst merge and rlast), more than one
+-- mission request outstanding, the mission head register, rank and the
+-- address map, write data and the W channel, AR and AW as separate channels
+-- (each has its own stage with the same rules), the bucket level and the wait
+-- bound, the second mission port, offline mode, hammer and pause, the issue
+-- unit's fence and row order, more than two BIST ops allocated, the fatal
+-- stop of an illegal program, and the local responder's capacity.
 
 const
   NROW      : 2;
@@ -294,16 +294,6 @@ end;
 function steps_left() : boolean;
 begin
   return seq = S_RUN & pos <= last_row(elem);
-end;
-
-function release_due(w : widx_t) : boolean;
-begin
-  return held[w] != W_NONE & !busy[w] & !srst_busy;
-end;
-
-function any_release_due() : boolean;
-begin
-  return exists w : widx_t do release_due(w) endexists;
 end;
 
 function row_in_flight(r : row_t) : boolean;
@@ -572,7 +562,7 @@ end;
 ruleset range : win_t; loop : boolean do
   rule "start"
     range != W_NONE & seq = S_IDLE & !srst_busy & !any_draining() &
-    !any_release_due() & legal(range)
+    legal(range)
   ==>
   begin
     seq := S_RUN;
@@ -590,7 +580,7 @@ endruleset;
 ruleset range : win_t; fenced : boolean do
   rule "next element"
     range != W_NONE & seq = S_RUN & !steps_left() & !any_draining() &
-    !any_release_due() & legal(range) & (!endless | range = elem) &
+    legal(range) & (!endless | range = elem) &
     (!fenced | !leaves(range) | engine_empty())
   ==>
   var hits : mask_t;
