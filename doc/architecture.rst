@@ -379,38 +379,76 @@ The first two models leave out data values beyond one bit per address, loops
 other than the repeated program, more than two ops a step, hammer and pause,
 the map, and mission traffic. Both finish in under ten seconds.
 
-``model/ow_window.m`` is a model of the window messages. It has one window
-over two rows, whose value is none, either row or both, one mission ID sending
-read bursts of two fragments, and one BIST ID whose op, once ow_issue presents
-it, waits any time for a token. Software commits any value at any time, and
-the controller answers the mission ID in order and the BIST ID at any point
-between. It checks that no mission fragment in the controller stage or at the
-controller lies in a closed window outside a drain, that a mission fragment
-and a BIST request never share a row, that every presented or granted BIST
-request lies in the BIST set, that the drain count never exceeds the fragments
-it waits for, that burst responses return in request order with ``rlast`` on
-the last fragment only, and that a run, a drain, a hold and a pending set can
-always complete.
+``model/ow_window.m`` is a model of the window messages. It has two windows
+over two rows, each of them none, either row or both rows, so the windows can
+overlap. One mission ID sends single-fragment reads one at a time, each
+granted as it is made, and the BIST runs elements over one row or both rows
+inside the active windows with at most two ops allocated. An op passes one engine slot that stands for ow_seq, ow_addr
+and ow_issue, then the two-entry BIST stage of ow_share, whose hits are stored
+at the load and remapped on the activation edge, then the controller, which
+answers BIST ops in any order. A run goes from element to element, fenced or
+not, or loops on one element without end, and it can be stopped by ABORT, by
+a window change or by one soft reset. Software commits a set that changes one
+window whenever no set is pending. The checks are listed in the table below.
 
-What it decided is stated in section 5.2: the new set, the held slots and the
-draining marks switch on one edge, the drain counts the fragments granted
-(the controller stage included) and is loaded after a completion of the same
-cycle, and a presented BIST request counts as outstanding. Each check was seen
-to fail on a copy of the model with one rule changed. Draining only the
-fragments that the controller has accepted, or loading the drain before
-ow_share has taken the held slot, puts a mission fragment at the controller in
-a closed window outside a drain. Releasing a hold while a BIST request is
-presented lets that request leave the BIST set, and keeping a presented
-request through the soft reset while SRST_BUSY ignores it delivers a response
-that ow_issue does not expect. A drain count loaded in the cycle of a
-completion without it exceeds the open fragments. Without the firewall, the
-drain, the hold or the drain test at element start, a mission fragment reaches
-a closed window or the BIST is refused as outside on a legal program. A local
-answer that overtakes its ID, or ``rlast`` on every fragment, breaks the burst
-order. A BIST grant that waits for the hold to end, or a drain that never
-counts down, cannot complete.
+=========================================  ====================================
+Check                                      Kind
+=========================================  ====================================
+no mission fragment in the controller      invariant
+stage or at the controller lies in a
+closed window unless a draining window
+covers it
+a mission fragment and a BIST op never     invariant
+share a row
+every BIST op keeps its row closed         invariant
+through a window marked busy, or through
+any window while SRST_BUSY is set, until
+its response
+the stage head is allowed by its stored    invariant
+hits in every cycle, and every grant
+lies in the BIST set
+a held slot is never loaded while it       assertion
+holds a window
+the drain count never exceeds the open     invariant
+fragments
+a run that software ends, a drain, every   liveness
+hold and every pending set can complete
+=========================================  ====================================
 
-The window model leaves out more than one window, rank and the map, the W
-channel, AR and AW as separate channels, the bucket level and the wait bound,
-offline and diagnostic mode, loops and fences, and more than one BIST op in
-flight. It explores about 470,000 states in under a minute.
+An endless loop never completes, so the liveness checks also show that a loop
+in one window never keeps the hold or the pending set of a window that it
+does not use. A release and an element start that marks the same window busy
+may come in either order. The model found no fault in the rules of section
+5.2.
+
+Each copy of the model in the table below changes one rule and fails the
+check named there. Every failing trace is under ten steps and serves as a
+directed case for the top-level test. No copy was made that fails the drain
+count or the liveness check.
+
+=============================================  ================================
+Rule changed                                   Check that fails
+=============================================  ================================
+release by busy mask ignores the soft reset    op row closed
+fenced start leaves a window without waiting   op row closed
+stage hits not remapped on activation          stage head allowed
+whole-BIST-idle release ignores the stage      op row closed
+busy mask cleared at ABORT                     op row closed
+busy mask cleared when a stopped run ends      op row closed
+with ops in flight
+activation while a changed window is held      held slot assertion
+drain counts only the controller, not its      mission fragment in a closed
+stage                                          window
+firewall ignores held windows                  mission and BIST share a row
+element start ignores the drain                mission and BIST share a row
+=============================================  ================================
+
+The window model leaves out more than two windows or rows, a commit that
+changes both windows or replaces a pending set, bursts of more than one
+fragment, more than one mission request outstanding, the mission head
+register, rank and the map, the W channel, AR and AW as separate channels, the
+bucket level and the wait bound, the second mission port, offline mode, hammer
+and pause, the issue unit's fences and row order, more than two BIST ops
+allocated and the fatal stop of an illegal program. Burst merging and
+``rlast`` are therefore not covered by any model. It explores 2,721,766 states
+in 107 seconds on two threads, liveness included.
