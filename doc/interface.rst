@@ -515,8 +515,8 @@ set is active. Shadow writes
 after the commit never reach it. A further commit while a set is pending
 replaces the pending set, and a commit written in the cycle in which a
 pending set is taken for activation becomes the next pending set. A pending
-set waits only while a window that it changes is held, which lasts as long as
-BIST ops of that window remain (rule 2).
+set waits for a drain in progress, and while a window that it changes is held,
+which lasts as long as BIST ops of that window remain (rule 2).
 
 A window *w* changes when the set becomes active if it was valid in the old
 active set and its valid bit, rank, first row or last row differs in the new
