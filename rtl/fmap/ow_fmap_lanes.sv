@@ -57,6 +57,20 @@ module ow_fmap_lanes
   // ==========================================================================
   // Register read
   // ==========================================================================
-  assign read_count = (read_index < DQ_IDX_W'(DQ_LANES)) ? dq_count[read_index] : '0;
+  // The table is padded to a power of two with zero entries, so an index past
+  // the last lane reads zero and never leaves the array.
+  localparam int unsigned READ_SLOTS = 1 << DQ_IDX_W;
+
+  logic [COUNTER_W-1:0] read_table[READ_SLOTS];
+
+  for (genvar slot = 0; slot < READ_SLOTS; slot++) begin : g_read_slot
+    if (slot < DQ_LANES) begin : g_lane
+      assign read_table[slot] = dq_count[slot];
+    end else begin : g_empty
+      assign read_table[slot] = '0;
+    end
+  end
+
+  assign read_count = read_table[read_index];
 
 endmodule

@@ -123,14 +123,22 @@ module ow_fmap_regs
     end
   end
 
+  // Read data
+  // The held value is the default of the select, so that synthesis does not
+  // fill the states left out with an unknown value.
+  logic [APB_DATA_W-1:0] read_next;
+
+  always_comb begin
+    case (state)
+      READ_LOOKUP:      read_next = lookup_data;
+      READ_LOG_DATA:    read_next = log_record[APB_DATA_W*log_word+:APB_DATA_W];
+      READ_BITMAP_DATA: read_next = bitmap_half_data;
+      default:          read_next = read_data;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
-    if (state == READ_LOOKUP) begin
-      read_data <= lookup_data;
-    end else if (state == READ_LOG_DATA) begin
-      read_data <= log_record[APB_DATA_W*log_word+:APB_DATA_W];
-    end else if (state == READ_BITMAP_DATA) begin
-      read_data <= bitmap_half_data;
-    end
+    read_data <= read_next;
   end
 
   assign rd_ack = (state == READ_ACK);
