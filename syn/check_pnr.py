@@ -147,13 +147,18 @@ def check(folder, unit):
         if route["wiring faults"]:
             failures.append(f"{route['wiring faults']} wiring faults")
 
+    # An open value of the reference fails the unit even where the proof
+    # passes, because the proof says nothing of what the RTL left open.
     def equivalence():
         code = status(folder / "equivalence.status")
         row["equivalence"] = "proved" if code == 0 else f"exit {code}"
-        if (folder / "equivalence.note").is_file():
-            row["equivalence"] += ", RTL x as any value"
         if code:
             failures.append(f"equivalence not proved (exit {code})")
+        findings = read(folder / "equivalence.findings").splitlines()
+        if findings:
+            row["equivalence"] += f", {len(findings)} open values"
+        for finding in findings:
+            failures.append(f"open value in the reference: {finding}")
 
     def wall():
         row["wall"] = status(folder / "finished") - status(folder / "started")
