@@ -4,7 +4,9 @@
 # =============================================================================
 
 # Arguments: unit folder, unit name, then Liberty files. The exit code of
-# eqcheck is written to equivalence.status, and only 0 is a pass.
+# eqcheck is written to equivalence.status, and only 0 is a pass. The open
+# values that synthesis found in the reference are written to
+# equivalence.findings, and any one of them fails the unit.
 set -uo pipefail
 folder=$(realpath "$1")
 unit=$2
@@ -13,9 +15,9 @@ libraries=("$@")
 
 work=$folder/equiv
 status=$folder/equivalence.status
-note=$folder/equivalence.note
+findings=$folder/equivalence.findings
 netlist=$folder/results/asap7/$unit/base/6_final.v
-rm -rf "$work" "$status" "$note"
+rm -rf "$work" "$status" "$findings"
 
 # Inputs
 # eqcheck refuses inputs in its working folder and paths through links, so
@@ -32,15 +34,21 @@ cp "$folder/synth/eq/ref.v" "$folder/synth/eq/ref.v.boxes" "$work/in/"
 cp "$netlist" "$work/in/net.v"
 cp -r "$folder/synth/eq/stages" "$work/in/stages"
 
-# Unknown values
-# Where the reference holds an x (a read past the end of an array, an undriven
-# net), the RTL leaves that value free, so the netlist may take any value
-# there. Elsewhere the netlist has to agree whatever an x holds.
-golden_x=free
-if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$folder/synth/eq/ref.findings"; then
-  golden_x=dont_care
-  grep -E '^(x|undriven|full_case|parallel_case) ' "$folder/synth/eq/ref.findings" \
-    | sed 's/^/x of the RTL taken as any value: /' > "$note"
+# Open values
+# An x of the reference (a read past the end of an array, an undriven net, a
+# case left incomplete) leaves the netlist free there. The proof runs with
+# golden_x free, so it never takes an x as the value that suits the netlist,
+# and the findings fail the unit on their own.
+if [ ! -f "$folder/synth/eq/ref.findings" ]; then
+  echo "equivalence: $folder/synth/eq/ref.findings is missing"
+  echo "missing $folder/synth/eq/ref.findings" > "$status"
+  exit 1
+fi
+grep -E '^(x|undriven|full_case|parallel_case) ' "$folder/synth/eq/ref.findings" > "$findings"
+open_values=$(wc -l < "$findings")
+if [ "$open_values" -gt 0 ]; then
+  echo "equivalence: $open_values open values in the reference of $unit"
+  sed 's/^/  /' "$findings"
 fi
 
 # Job
@@ -53,7 +61,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${list%, }]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
@@ -69,4 +77,7 @@ eqcheck --config job.yaml > run.log 2>&1
 code=$?
 echo "$code" > "$status"
 grep -m1 "Verdict:" run.log | sed 's/^.*\] //'
+if [ "$code" -eq 0 ] && [ "$open_values" -gt 0 ]; then
+  exit 1
+fi
 exit "$code"
