@@ -59,3 +59,17 @@ endif
 ifeq ($(UNIT),ow_addr)
 export CORE_UTILIZATION    = 25
 endif
+
+# Macro floorplan of ow_fmap
+# The macros of ow_fmap are placed by hand in columns with their pins facing
+# open rows, and the rows keep 5 um from every macro edge as a channel for
+# the pin wires. The side columns fill the left and right edges of the core,
+# so the ports go to the top and bottom edges only.
+ifeq ($(UNIT),ow_fmap)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 190.08 230.04
+export CORE_AREA           = 2.16 2.16 187.92 227.88
+export MACRO_PLACEMENT_TCL = $(PROJECT)/syn/ow_fmap_macros.tcl
+export MACRO_ROWS_HALO_X   = 5
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+endif
