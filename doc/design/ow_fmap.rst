@@ -394,3 +394,28 @@ test_classify_log_reads               log words read while a full log is classif
 ====================================  ==============================================
 
 The tests run in ``make test``.
+
+10 Floorplan
+============
+
+The 20 macros of the unit have all their pins on M4 along one side edge, so
+they are placed by hand (``syn/ow_fmap_macros.tcl``) in four columns, each
+turning its pins towards open rows. The die is 190.08 × 230.04 um. Rows keep
+5 um from every macro edge, which leaves a channel free of cells beside each
+row of pins, and the ports lie on the top and bottom edges only. The columns
+are listed in the table below, from left to right.
+
+======  =============================  ===========  ===========================
+Column  Macros                         Pins facing  Place
+======  =============================  ===========  ===========================
+1       update copy rows 0 to 5        right        left edge of the core
+2       log banks 0 and 1, update      left         left of the center line
+        copy rows 6 and 7
+3       log banks 2 and 3, register    right        right of the center line
+        copy rows 6 and 7
+4       register copy rows 0 to 5      left         right edge of the core
+======  =============================  ===========  ===========================
+
+Columns 2 and 3 stand back to back, 2.16 um apart, and end about 30 um short
+of the top and bottom of the core, where the two halves of the core meet
+below M5.
