@@ -57,14 +57,15 @@ export CORE_UTILIZATION    = 30
 endif
 
 # Hold cells of ow_share
-# Most inputs of ow_share go straight into registers. Their minimum delay is
-# counted from the ideal clock edge, while the registers sit about 300 ps down
-# the clock tree, so such a path needs up to 190 ps of delay at the fast
-# corner. With buffers of about 15 ps, hold repair reached its cap on added
-# cells. The platform's hold buffers (HB*xp67, up to about 40 ps) are
-# therefore taken out of the cells that the platform bars for congestion,
-# and the other xp cells stay barred. The platform's settings are read after
-# this file, so the list is an override.
+# Many inputs of ow_share go straight into registers. Their minimum delay is
+# counted from the ideal clock edge, while the registers sit about 150 ps
+# (fast corner) to 300 ps (slow corner) down the clock tree, so these paths
+# need up to 190 ps of added delay. Built from BUFx2, that took hold repair
+# to its cap on added cells. HB4xp67 gives about 2.3 times the delay of BUFx2
+# for 1.4 times its area, so the platform's hold buffers (HB*xp67) are taken
+# out of the cells that the platform bars for congestion, and the other xp
+# cells stay barred. The platform's settings are read after this file, so
+# the list is an override.
 ifeq ($(UNIT),ow_share)
 override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* \
                                  M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
