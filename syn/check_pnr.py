@@ -156,7 +156,8 @@ def check(folder, unit):
             failures.append(f"equivalence not proved (exit {code})")
         findings = read(folder / "equivalence.findings").splitlines()
         if findings:
-            row["equivalence"] += f", {len(findings)} open values"
+            plural = "s" if len(findings) > 1 else ""
+            row["equivalence"] += f", {len(findings)} open value{plural}"
         for finding in findings:
             failures.append(f"open value in the reference: {finding}")
 
