@@ -56,6 +56,35 @@ ifeq ($(UNIT),ow_share)
 export CORE_UTILIZATION    = 30
 endif
 
+# Hold cells of ow_share
+# Many inputs of ow_share go straight into registers. Their minimum delay is
+# counted from the ideal clock edge, while the registers sit about 150 ps
+# (fast corner) to 300 ps (slow corner) down the clock tree, so these paths
+# need up to 190 ps of added delay. Built from BUFx2, that took hold repair
+# to its cap on added cells. HB4xp67 gives about 2.3 times the delay of BUFx2
+# for 1.4 times its area, so the platform's hold buffers (HB*xp67) are taken
+# out of the cells that the platform bars for congestion, and the other xp
+# cells stay barred. The platform's settings are read after this file, so
+# the list is an override.
+ifeq ($(UNIT),ow_share)
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* \
+                                 M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+endif
+
 ifeq ($(UNIT),ow_addr)
 export CORE_UTILIZATION    = 25
+endif
+
+# Macro floorplan of ow_fmap
+# The macros of ow_fmap are placed by hand in columns with their pins facing
+# open rows, and the rows keep 5 um from every macro edge as a channel for
+# the pin wires. The side columns fill the left and right edges of the core,
+# so the ports go to the top and bottom edges only.
+ifeq ($(UNIT),ow_fmap)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 190.08 230.04
+export CORE_AREA           = 2.16 2.16 187.92 227.88
+export MACRO_PLACEMENT_TCL = $(PROJECT)/syn/ow_fmap_macros.tcl
+export MACRO_ROWS_HALO_X   = 5
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
 endif
