@@ -1104,6 +1104,47 @@ async def block_reset(dut):
 
 
 @cocotb.test()
+async def stray_into_reset(dut):
+    """Block reset during a run of stray responses, then no stray event after it."""
+    env = Env(dut, seed=24)
+    await env.start()
+    await env.run(20)
+
+    # Back-to-back strays keep the stray event high when the reset comes
+    for _ in range(12):
+        env.ctrl.inject("r", (3 << 7) | 1)
+    high = 0
+    for _ in range(100):
+        await env.step()
+        high = high + 1 if value(dut.ev_stray) else 0
+        if high == 3:
+            break
+    if high < 3:
+        env.fail("no run of stray events before the reset")
+
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    for master in env.masters:
+        master.reset()
+    env.bist.reset()
+    env.ctrl.reset()
+    env.ctrl.idle()
+    dut.rst_n.value = 1
+
+    # Reset values from the first cycle on
+    events = env.stray_events
+    fatals = env.fatal_events
+    await env.run(40)
+    if env.stray_events != events or env.fatal_events != fatals:
+        env.fail(f"{env.stray_events - events} stray events and {env.fatal_events - fatals} "
+                 "fatal pulses after the reset")
+    if value(dut.stray_count) != 0:
+        env.fail(f"stray_count {value(dut.stray_count)} after the reset")
+    env.finish("stray_into_reset")
+
+
+@cocotb.test()
 async def delayed_write_data(dut):
     """Traffic manager holds W back after AW while the CPU writes."""
     env = Env(dut, seed=17)
