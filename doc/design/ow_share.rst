@@ -254,7 +254,9 @@ The BIST has one bit per ID, 128 for reads and 64 for writes, set at grant.
 Each port, channel and ID has an issue count and a completion count, both
 incremented by one, and a forward count of the requests outstanding at the
 controller. Stray responses are counted per beat in ``stray_count``, which
-saturates. The BIST response registers have no ready input, because ow_issue
+saturates. A stray response also stops every BIST grant from the next cycle
+until the next soft reset or block reset, so requests still waiting in the
+BIST stages never reach the controller after the fatal error. The BIST response registers have no ready input, because ow_issue
 accepts every R and B beat.
 
 A refused request takes a slot in the local responder of its port and

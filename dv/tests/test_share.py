@@ -964,6 +964,10 @@ async def stray_responses(dut):
     env.bist.free_reads.remove(127)
     env.bist.free_writes.remove(63)
     await env.run(200)
+
+    # The first stray stops every BIST grant, so the BIST is drained first
+    env.bist.rate = 0.0
+    await env.drain()
     strays = [
         ("r", (SRC_BIST << 7) | 127), ("b", (SRC_BIST << 7) | 100),
         ("b", (SRC_BIST << 7) | 63), ("r", (SRC_TM << 7) | 9),

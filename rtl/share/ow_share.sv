@@ -555,6 +555,7 @@ module ow_share
       .windows_busy        (run.windows_busy),
       .soft_reset          (ctl.soft_reset),
       .soft_reset_busy     (ctl.soft_reset_busy),
+      .stray               (r_stray || b_stray),
       .fwdec               (fwdec),
       .ar_valid            (ar_valid),
       .ar_head             (ar_head),

@@ -23,6 +23,7 @@ module ow_share_online
     input logic    [WINDOWS-1:0] windows_busy,
     input logic                  soft_reset,
     input logic                  soft_reset_busy,
+    input logic                  stray,
 
     // Address decode
     ow_fwdec_if.share fwdec,
@@ -366,13 +367,15 @@ module ow_share_online
   assign aw_outside = !offline && bist_base && stage_aw_valid && !stage_allowed[BIST_AW];
 
   // The BIST stays stopped until a reset clears the engine, so one request
-  // outside raises one event. The stage keeps the refused head.
+  // outside raises one event. The stage keeps the refused head. A stray
+  // response stops it too, because requests still in the stage belong to the
+  // failed run and must not reach the controller after the fatal error.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bist_stopped  <= 1'b0;
       outside_event <= 1'b0;
     end else begin
-      bist_stopped  <= !soft_reset && (bist_stopped || ar_outside || aw_outside);
+      bist_stopped  <= !soft_reset && (bist_stopped || ar_outside || aw_outside || stray);
       outside_event <= ar_outside || aw_outside;
     end
   end
