@@ -16,7 +16,9 @@ or the reason for none, and the test or run that covers it. A test named here
 is a line of the test lists run by ``make test``, and a model is run by
 ``make model``. Cases 17 to 21 come from a review of the windows and share
 plan, and cases 22 to 36 from a review of its specification before the RTL
-was written, in part by the window model.
+was written, in part by the window model. Cases 37 to 42 come from a review of the plan
+for BIST grants in consecutive cycles and per-window hold release, before its
+RTL, and from the window model with two windows.
 
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 No.   Failing case                                                Severity     Fix                                                         Covered by
@@ -98,12 +100,12 @@ No.   Failing case                                                Severity     F
       element. One BIST grant per mission fragment capped the                                                                              top_window_share_read_element
       BIST at 1/9 with four-beat fragments.
 26    A hold was released while a BIST request waited in the      high         A BIST request counts as outstanding from its               share_win_hold_release, model ow_window
-      block for a token, so that request left the BIST set.                    presentation, and BIST requests wait in ow_issue until
-                                                                               their grant.
+      block for a token, so that request left the BIST set.                    presentation, which includes the BIST request stage, and
+                                                                               a held window stays while any op of it remains.
 27    SHARE 0 with saturating mission traffic. No token ever      medium       START in online and diagnostic mode with SHARE 0 is         top_window_start_share_zero,
       came and ABORT never ended.                                              refused, and SHARE is locked while busy.                    top_regs_locked_while_busy
-28    A moved window not in use stays held through a diagnostic   medium       None. The hold waits for the whole BIST to be idle, which   top_window_diag_read_only
-      loop, so a second commit stays pending until ABORT.                      keeps the rule simple. Listed as a known weakness.
+28    A moved window not in use stays held through a diagnostic   medium       Each window is released on its own once no op of it         top_window_released_one_by_one,
+      loop, so a second commit stays pending until ABORT.                      remains (cases 37 to 42).                                   top_window_diag_read_only
 29    Below two tokens the AW BIST turn was vetoed after          medium       A BIST read that may be granted masks the BIST write        share_win_bucket_wait_bound
       arbitration, leaving AW without a grant for about 64                     before AW arbitration.
       cycles.
@@ -123,4 +125,23 @@ No.   Failing case                                                Severity     F
 36    A waiting fragment can see nine other grants, not eight,    low          The firewall decides mission fragments at the grant with    share_win_bucket_wait_bound,
       leaving one cycle of margin in the wait bound.                           no hold-off cycle, so the wait is at most 11 counted        top_online_wait_share_top
                                                                                cycles.
+37    A head at its ID limit held back the idle refill. An        medium       Such a head holds back the refill only while its port's     share_win_share_untaken_responses,
+      initiator that holds BREADY low keeps its ID at the                      response output on that channel holds no response that      share_win_share_unlimited_queue,
+      limit, so the BIST earned tokens from BIST beats alone and               the initiator has not taken.                                top_online_share_slow_reads,
+      ABORT waited on the initiator.                                                                                                       top_online_share_slow_writes
+38    With AW staged apart from its W, a soft reset emptied the   high         The AW stage holds the joined AW and W beat, and W enters   share_stage_soft_reset_writes
+      stage but left W beats in the write data queue, so later                 the write data queue only at the AW grant.
+      writes carried old data.
+39    A response to a BIST ID waiting in the stage counted as an  medium       A BIST ID is outstanding at the controller from its grant,  share_stage_stray_before_grant
+      answer, freeing an ID whose request was later granted.                   so such a response is stray. The fatal error also stops
+                                                                               every BIST grant, so staged requests never follow it.
+40    "Waits" meant both taking part in arbitration and holding   medium       The alternation rule counts heads that take part in         share_grant_wait_bound,
+      back the refill, so a head at its ID limit could block                   arbitration. The refill rule has its own term, and any      share_win_share_untaken_responses
+      BIST grants on its channel.                                              other own-port condition keeps a head from holding it
+                                                                               back.
+41    A push into the BIST stage in the soft-reset pulse cycle    medium       The stage's ready is low in the pulse cycle and while the   share_win_stage_soft_reset_full
+      survived with an ID that ow_issue had forgotten.                         soft reset is busy, and its clear has priority.
+42    Stored window hits of staged requests went stale on the     high         The hits are remapped on the activation edge: the hit of a  share_win_stage_commit_remap, model ow_window
+      activation edge.                                                         changed window moves to its held slot, and changed and new
+                                                                               windows lose theirs.
 ====  ==========================================================  ===========  ==========================================================  ==============================================
