@@ -68,7 +68,7 @@ Checker                  Checks
 
 ``ApbWatch`` is in ``dv/tests/test_top_regs.py`` with the register tests,
 the firewall scoreboard and its APB monitor are in ``dv/models/scoreboards.py``
-with a self-check of nine worked cases (``python3 dv/models/scoreboards.py``),
+with a self-check of ten worked cases (``python3 dv/models/scoreboards.py``),
 and the other checkers are in ``dv/models/axi_checkers.py``. The mission
 tests are in ``dv/tests/test_top_mission.py`` and the reset tests in
 ``dv/tests/test_top_reset.py``.

@@ -326,22 +326,41 @@ class FirewallScoreboard(Scoreboard):
         """Earliest cycle at which the version of a slot in set index can stop being closed.
 
         A changed window is held at least until its set is active and every
-        BIST request that reached the controller before then has its answer.
+        BIST request of its own rows that reached the controller before then
+        has its answer. Each window is released on its own, so requests of
+        other windows do not extend the hold.
         """
         window = self.sets[index].windows[slot]
         for later in range(index + 1, len(self.sets)):
             if self.sets[later].windows[slot] != window:
                 held = self.sets[later].held_seen.get(slot)
-                return max(self.sets[later].active_lo, held or 0, self._bist_answered(later))
+                return max(self.sets[later].active_lo, held or 0, self._bist_answered(later, index, slot))
         return None
 
-    def _bist_answered(self, index):
-        """Last answer of the BIST requests that reached the controller before set index could be active."""
-        if index not in self._hold_memo:
-            active_lo = self.sets[index].active_lo
-            self._hold_memo[index] = max((request.done_cycle for request in self.bist_requests
-                                          if request.cycle < active_lo), default=0)
-        return self._hold_memo[index]
+    def _bist_answered(self, later, index, slot):
+        """Last answer of the requests that surely belong to a window version, sent before set later could be active.
+
+        A request belongs to the windows that hold its element's whole range.
+        One that lies in this version and in no other valid window of its set
+        can only belong to this version.
+        """
+        key = (later, index, slot)
+        if key not in self._hold_memo:
+            active_lo = self.sets[later].active_lo
+            window = self.sets[index].windows[slot]
+            others = [other for number, other in enumerate(self.sets[index].windows) if number != slot]
+            last = 0
+            for request in self.bist_requests:
+                if request.cycle >= active_lo:
+                    continue
+                phys = self.map.decode(request.addr)
+                if not window_holds(window, phys.rank, phys.row):
+                    continue
+                if any(window_holds(other, phys.rank, phys.row) for other in others):
+                    continue
+                last = max(last, request.done_cycle)
+            self._hold_memo[key] = last
+        return self._hold_memo[key]
 
     def _end_upper(self, index, slot):
         """Latest cycle at which the version can still be closed, or None when unknown."""
@@ -448,9 +467,10 @@ class FirewallScoreboard(Scoreboard):
 # Self-check
 # ============================================================================
 class _Fragment:
-    def __init__(self, cycle, done_cycle):
+    def __init__(self, cycle, done_cycle, addr=0):
         self.cycle = cycle
         self.done_cycle = done_cycle
+        self.addr = addr
 
 
 def _firewall_case(steps):
@@ -469,7 +489,7 @@ def _firewall_case(steps):
             firewall.mission_refused("ar", *arguments)
         elif kind == "bist":
             addr, fire, done = arguments
-            firewall.bist_request("ar", addr, fire - 1, fire, _Fragment(fire, done))
+            firewall.bist_request("ar", addr, fire - 1, fire, _Fragment(fire, done, addr))
         elif kind == "drain":
             firewall.mission_fragments.append(_Fragment(*arguments))
     return firewall.finish()
@@ -497,6 +517,11 @@ def self_check():
                                                    ("write", 244, 0x118, 60), ("drain", 245, 300),
                                                    ("write", 250, 0x140, 1), ("read", 255, 0x144, 0x103),
                                                    ("bist", 55 * row, 260, 270), ("bist", 55 * row, 310, 320)], 1),
+        "window 1 released beside open BIST writes of window 0": (
+            window0 + [("write", 22, 0x110, 1), ("write", 24, 0x114, 20), ("write", 26, 0x118, 29),
+                       ("write", 28, 0x140, 1), ("read", 40, 0x144, 0x003), ("bist", 5 * row, 90, 200),
+                       ("write", 95, 0x114, 40), ("write", 97, 0x118, 49), ("write", 100, 0x140, 1),
+                       ("read", 110, 0x144, 0x003), ("mission", 25 * row, 150, 160, 170)], 0),
         "status without the committed set": (window0 + [("write", 40, 0x100, 0), ("write", 50, 0x140, 1),
                                                         ("read", 60, 0x144, 0x001)], 1),
     }
