@@ -11,7 +11,8 @@ from cocotbext.axi import AxiBurstType
 
 from axi_checkers import (DECERR, FIXED, FRAGMENT_BEATS, INCR, OKAY, REFUSED, WRAP, FirewallMonitor, MissionBench, ShareMonitor,
                           requests_touching, sample, split_downstream_id)
-from ow_ref import FAST_BG, FAST_COL, FAST_ROW, AddressMap, Phys, element, end, loop, march_c_minus
+from ow_ref import (BG_SOLID, FAST_BG, FAST_COL, FAST_ROW, REG, AddressMap, Phys, Range, element, end, expected_burst,
+                    loop, march_c_minus, walk)
 from scoreboards import FirewallScoreboard
 from top_env import TopEnv
 
@@ -48,6 +49,7 @@ IRQ_VIOLATION = 1 << 4
 IRQ_MAP_ERROR = 1 << 5
 
 STATE_RUNNING    = 2
+STATE_ABORTING   = 3
 STATE_DONE       = 4
 STATE_ABORTED    = 5
 STATE_PROG_ERROR = 6
@@ -293,28 +295,33 @@ async def bist_window(online, rows=BIST_ROWS, program=None, share=SHARE_EIGHTH, 
 # -----------------------------------------------------------------------------
 # Sharing target
 # -----------------------------------------------------------------------------
-async def share_case(dut, name, kinds, lengths, stalls=(), seed=1, fast=FAST_BG, target=True):
+async def share_case(dut, name, kinds, lengths, stalls=(), seed=1, fast=FAST_BG, target=True,
+                     queue=CONTROLLER_QUEUE, latency=((8, 40), (4, 30)), ids=None, program=None):
     online = await bring_up(dut, seed)
     env = online.env
-    env.ctrl.read_latency = (8, 40)
-    env.ctrl.write_latency = (4, 30)
+    env.ctrl.read_latency, env.ctrl.write_latency = latency
     env.ctrl.interleave = True
-    env.ctrl.read_queue_limit = CONTROLLER_QUEUE
-    env.ctrl.write_queue_limit = CONTROLLER_QUEUE
+    env.ctrl.read_queue_limit = queue
+    env.ctrl.write_queue_limit = queue
     stall_controller(env, stalls)
-    await bist_window(online, fast=fast)
+    await bist_window(online, fast=fast, program=program)
     await online.write(IRQ_STATUS, 0xFF)
 
     # Both ports saturated before the BIST starts, reads and writes fed apart so neither runs dry
-    for prefix in ("tm_axi", "cpu_axi"):
-        for kind in kinds:
-            Feeder(online, prefix, kinds=(kind,), lengths=lengths)
+    for number, prefix in enumerate(("tm_axi", "cpu_axi")):
+        for index, kind in enumerate(kinds):
+            feeder_ids = range(16) if ids is None else ids[(2 * number + index) % len(ids)]
+            Feeder(online, prefix, kinds=(kind,), lengths=lengths, ids=feeder_ids)
     await ClockCycles(dut.clk, 200)
     status = await online.start()
     assert status & 0xF == STATE_RUNNING, f"{name}: START in online mode gave STATUS 0x{status:08x}"
     begin = online.cycle
     online.share.begin(begin)
-    await ClockCycles(dut.clk, SETTLE + MEASURED * SHARE_WINDOW + 64)
+    deepest = 0
+    for _ in range((SETTLE + MEASURED * SHARE_WINDOW + 64) // 64):
+        await ClockCycles(dut.clk, 64)
+        deepest = max([deepest] + [len(queue) for axi_id, queue in env.ctrl._read_by_id.items() if axi_id >> 7]
+                      + [len(queue) for axi_id, queue in env.ctrl._write_by_id.items() if axi_id >> 7])
     last = online.cycle
     online.stop_feeders()
     status = await online.status()
@@ -330,7 +337,8 @@ async def share_case(dut, name, kinds, lengths, stalls=(), seed=1, fast=FAST_BG,
     waits = online.bench.wait.worst()
     log.info(f"share {name}: worst windows {100 * low:.2f}% at cycle {low_at} and {100 * high:.2f}% at cycle "
              f"{high_at}, overall {figures['bist']} of {figures['beats']} data beats in {figures['cycles']} cycles, "
-             f"longest port wait {waits[0]}, head wait {waits[1]}, STATUS 0x{status:08x} before ABORT")
+             f"longest port wait {waits[0]}, head wait {waits[1]}, most open fragments of one mission ID {deepest}, "
+             f"STATUS 0x{status:08x} before ABORT")
     await online.finish(f"share {name}")
     assert status & 0xF == STATE_RUNNING, f"{name}: BIST left the run during the measurement, STATUS 0x{status:08x}"
     assert stopped & 0xF == STATE_ABORTED, f"{name}: ABORT gave STATUS 0x{stopped:08x}"
@@ -402,6 +410,130 @@ async def share_column_walk(dut):
 @cocotb.test()
 async def share_ar_r_stalls(dut):
     await share_case(dut, "reads, AR and R stalled", ("read",), (1, 4, 16), stalls=("ar", "r"))
+
+
+# A controller with no queue limit and a slow return lets each mission ID reach its limit of 63 open
+# fragments. One ID a feeder and long bursts put the heads there while R and W still have idle cycles.
+# The BIST element has a single op so that its trackers, and not the same-row order, bound it.
+SLOW_RETURN  = ((550, 650), (550, 650))
+SLOW_IDS     = ((3,), (7,), (9,), (12,))
+SLOW_LENGTHS = (16, 256)
+
+
+def single_op_program(ops):
+    """One element of a single op over range 0 looped, which always has a request ready at a slow return."""
+    return [loop(1, 60000), element(0, fast=FAST_BG, ops=ops), end()]
+
+
+@cocotb.test()
+async def share_slow_return_reads(dut):
+    await share_case(dut, "no queue limit, slow return, BIST reads", ("read", "write"), SLOW_LENGTHS,
+                     queue=None, latency=SLOW_RETURN, ids=SLOW_IDS, program=single_op_program("r0"))
+
+
+@cocotb.test()
+async def share_slow_return_writes(dut):
+    """Mission reads only, because 64 BIST writes open at this latency could not keep up with a busy W channel."""
+    await share_case(dut, "no queue limit, slow return, BIST writes", ("read",), SLOW_LENGTHS,
+                     queue=None, latency=SLOW_RETURN, ids=SLOW_IDS, program=single_op_program("w0"))
+
+
+# -----------------------------------------------------------------------------
+# Diagnostic loop at full rate
+# -----------------------------------------------------------------------------
+RATE_TARGET = 0.9
+RATE_RAMP   = 256
+RATE_SPAN   = 4096
+RATE_BG     = 0x5A_C3A5_0FF0_3C96_E187
+
+
+async def diagnostic_rate_run(online, diag, kind, cycles):
+    """One diagnostic loop of the element at DIAG, with the accepted requests of one channel counted."""
+    dut = online.dut
+    env = online.env
+    await online.write(DIAG, diag)
+    await online.write(IRQ_STATUS, 0xFF)
+    await online.write(CTRL, START)
+    await online.wait_state((STATE_RUNNING,))
+
+    # Window of measurement: RATE_SPAN cycles from RATE_RAMP cycles after the first accepted request
+    for _ in range(4000):
+        if cycles:
+            break
+        await RisingEdge(dut.clk)
+    else:
+        raise AssertionError(f"diagnostic {kind} loop: no request reached the controller")
+    first = cycles[0] + RATE_RAMP
+    last = first + RATE_SPAN
+    while env.ctrl.cycle < last + 16:
+        await ClockCycles(dut.clk, 64)
+        status = await online.status()
+        assert status & 0xF == STATE_RUNNING, f"diagnostic {kind} loop left running: STATUS 0x{status:08x}"
+    await online.write(CTRL, ABORT)
+    stopped = await online.wait_state(FINAL_STATES)
+    accepted = sum(1 for cycle in cycles if first <= cycle < last)
+    return accepted / RATE_SPAN, stopped
+
+
+@cocotb.test()
+async def diagnostic_full_rate(dut):
+    """SHARE 255, no mission traffic, streaming controller: a write-only and a read-only diagnostic loop."""
+    online = await bring_up(dut, 9)
+    env = online.env
+    env.ctrl.streaming(True)
+    env.ctrl.read_sample = "return"
+    env.ctrl.write_commit = "complete"
+
+    # Window 0 over rows 0 to 63, range 0 over rows 0 and 1 of every bank and column: 4,096 steps a repeat
+    await online.window(0, 1, 0, 0, 63)
+    await online.commit()
+    await online.wait_active(drained=True)
+    await online.bist_range(0, 1, last_col=127)
+    for index, offset in enumerate(("BG_WORD0", "BG_WORD1", "BG_WORD2")):
+        await online.write(REG[offset], (RATE_BG >> (32 * index)) & 0xFFFFFFFF)
+    await online.program([element(0, fast=FAST_COL, ops="w0"), element(0, fast=FAST_COL, ops="r0"), end()])
+    await online.write(SHARE, 255)
+    await online.write(MODE, MODE_DIAG)
+
+    reads, writes, returned = [], [], []
+    env.ctrl.on_ar.append(lambda beat: reads.append(beat.cycle) if beat.axi_id >> 7 == 0 else None)
+    env.ctrl.on_aw.append(lambda beat: writes.append(beat.cycle) if beat.axi_id >> 7 == 0 else None)
+    env.ctrl.on_r.append(lambda beat: returned.append(beat.cycle) if beat.axi_id >> 7 == 0 and beat.last else None)
+
+    problems = []
+    write_rate, write_stop = await diagnostic_rate_run(online, 0, "write", writes)
+    await env.wait_idle_controller(4000)
+
+    # Every address of the range holds the element's data once a whole repeat was written
+    steps = walk(Range(Phys(0, 0, 0, 0, 0), Phys(0, 3, 3, 1, 127)), FAST_COL, False)
+    wrong = [phys for phys in steps
+             if env.memory.peek_burst(AddressMap().encode(phys)) != expected_burst(0, RATE_BG, phys, BG_SOLID, False)]
+    if len(writes) < len(steps):
+        problems.append(f"only {len(writes)} writes, fewer than the {len(steps)} steps of one repeat")
+    elif wrong:
+        problems.append(f"{len(wrong)} addresses of the range without the written data, first {wrong[0]}")
+
+    read_rate, read_stop = await diagnostic_rate_run(online, 1, "read", reads)
+    await env.wait_idle_controller(4000)
+    await ClockCycles(dut.clk, 32)
+    counts = {name: await online.read(REG[name]) for name in ("READ_COUNT", "FAIL_COUNT", "LOG_COUNT",
+                                                              "READ_ERR_COUNT", "WRITE_ERR_COUNT")}
+    for name, rate, stopped in (("write-only", write_rate, write_stop), ("read-only", read_rate, read_stop)):
+        log.info(f"diagnostic {name} loop at SHARE 255: {rate:.3f} accepted bursts a cycle over cycles "
+                 f"{RATE_RAMP} to {RATE_RAMP + RATE_SPAN} after the first request, STATUS 0x{stopped:08x} after ABORT")
+        print(f"diagnostic {name} loop rate {rate:.3f}")
+        if rate < RATE_TARGET:
+            problems.append(f"diagnostic {name} loop: {rate:.3f} accepted bursts a cycle, target {RATE_TARGET}")
+        if stopped & 0xF != STATE_ABORTED:
+            problems.append(f"diagnostic {name} loop: ABORT gave STATUS 0x{stopped:08x}")
+    log.info(f"diagnostic loops: {len(writes)} writes, {len(reads)} reads, {len(returned)} reads returned, {counts}")
+    if counts["READ_COUNT"] != len(returned):
+        problems.append(f"READ_COUNT {counts['READ_COUNT']}, {len(returned)} BIST reads returned")
+    if counts["FAIL_COUNT"] or counts["LOG_COUNT"] or counts["READ_ERR_COUNT"] or counts["WRITE_ERR_COUNT"]:
+        problems.append(f"fails or errors on a good memory: {counts}")
+    for text in problems:
+        online.bench.sampler.error(text)
+    await online.finish("diagnostic full rate")
 
 
 # -----------------------------------------------------------------------------
