@@ -7,7 +7,7 @@ import random
 import re
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiBurstType
 
 import axi_checkers
@@ -190,6 +190,68 @@ class Bench:
             if predicate(value):
                 return value
         raise AssertionError(f"{what} not reached in {limit} cycles, WINDOW_STATUS 0x{value:03x}")
+
+    async def poll_window(self, predicate, limit):
+        """WINDOW_STATUS polled until the predicate holds or the limit passes. Returns the last value."""
+        value = await self.read(WINDOW_STATUS)
+        for _ in range(limit // 4):
+            if predicate(value):
+                break
+            value = await self.read(WINDOW_STATUS)
+        return value
+
+    async def commit_traced(self, reads, gap=0):
+        """WINDOW_COMMIT, then WINDOW_STATUS read back to back on the pins.
+
+        Returns (edge, value) for each read, where edge counts the clock edges
+        from the one that completes the commit write to the one that completes
+        the read. The first read completes at edge gap + 2 and every read two
+        edges after the one before.
+        """
+        dut = self.dut
+        await self.env.apb.wait()
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.apb_psel.value = 1
+        dut.apb_paddr.value = WINDOW_COMMIT
+        dut.apb_pwdata.value = 1
+        dut.apb_pwrite.value = 1
+        dut.apb_pstrb.value = 0xF
+        dut.apb_penable.value = 0
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        await FallingEdge(dut.clk)
+        assert int(dut.apb_pready.value) == 1 and int(dut.apb_pslverr.value) == 0, \
+            "WINDOW_COMMIT with a wait state or PSLVERR"
+        await RisingEdge(dut.clk)
+        edge = 0
+        trace = []
+        await FallingEdge(dut.clk)
+        if gap:
+            dut.apb_psel.value = 0
+            dut.apb_penable.value = 0
+            for _ in range(gap):
+                await RisingEdge(dut.clk)
+                edge += 1
+                await FallingEdge(dut.clk)
+        for _ in range(reads):
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            dut.apb_pwrite.value = 0
+            dut.apb_paddr.value = WINDOW_STATUS
+            await RisingEdge(dut.clk)
+            edge += 1
+            dut.apb_penable.value = 1
+            await FallingEdge(dut.clk)
+            assert int(dut.apb_pready.value) == 1, "WINDOW_STATUS read with a wait state"
+            value = int(dut.apb_prdata.value)
+            await RisingEdge(dut.clk)
+            edge += 1
+            trace.append((edge, value))
+            await FallingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        return trace
 
     async def wait_active(self, limit=20_000):
         return await self.wait_window(lambda value: not value & WS_PENDING, limit, "commit")
@@ -455,6 +517,110 @@ async def window_change_move(dut):
 @cocotb.test()
 async def window_change_remove(dut):
     await window_change_case(dut, "remove", 3)
+
+
+# =============================================================================
+# Window change with slow B: refusals end with the last BIST response
+# =============================================================================
+SLOW_B        = (500, 700)
+SLOW_OLD_ROW  = 112
+SLOW_NEW      = (1, 0, 100, 107)
+
+
+async def prober(bench, prefix, kind, row, offset, axi_id, flag):
+    """One single-beat access at a time to one address until the flag drops."""
+    while flag["running"]:
+        await bench.probe(prefix, kind, 0, row, axi_id=axi_id, limit=6000, offset=offset)
+        await ClockCycles(bench.dut.clk, 3)
+
+
+@cocotb.test()
+async def window_change_slow_b(dut):
+    """Window 0 shrunk with BIST writes in flight and B taking 500 to 700 cycles."""
+    bench = await bring_up(dut, 22, stall=0.0)
+    env = bench.env
+    env.ctrl.read_latency = (4, 30)
+    env.ctrl.write_latency = SLOW_B
+    windows = [OLD_WINDOW, (0, 0, 0, 0), (0, 0, 0, 0), (0, 0, 0, 0)]
+    await setup_online(bench, windows, 100, 115, looped_march(40))
+    requests = []
+    bench.mission.forward.listeners.append(
+        lambda event, *items: requests.append(items[1]) if event == "bist" else None)
+    await start(bench)
+    await bench.wait_state((STATE_RUNNING,))
+    await bench.until(lambda: bench.bist_writes_open >= 4, 60_000, "BIST writes in flight")
+
+    # Old row 112 probed from both ports across the commit, the hold and the release
+    flag = {"running": True}
+    tasks = [cocotb.start_soon(prober(bench, "tm_axi", "read", SLOW_OLD_ROW, 0, 11, flag)),
+             cocotb.start_soon(prober(bench, "cpu_axi", "write", SLOW_OLD_ROW, 1, 12, flag)),
+             cocotb.start_soon(prober(bench, "cpu_axi", "read", SLOW_OLD_ROW, 2, 13, flag))]
+    await ClockCycles(dut.clk, 40)
+    open_writes = bench.bist_writes_open
+    await bench.window(0, *SLOW_NEW)
+    await bench.commit()
+    commit_cycle = bench.cycle
+    await ClockCycles(dut.clk, 4)
+    status = await bench.status()
+    bench.expect(error_of(status) == ERROR_WINDOW_CHANGE and state_of(status) in (STATE_STOPPING, STATE_PROG_ERROR),
+                 f"STATUS 0x{status:08x} after the commit, expected stopping or program error with ERROR 9")
+
+    final = await env.wait_final(RUN_LIMIT)
+    await bench.until(lambda: bench.bist_open() == 0, 20_000, "every BIST response")
+    await ClockCycles(dut.clk, 400)
+    flag["running"] = False
+    for task in tasks:
+        await task
+    last_response = max(request.done_cycle for request in requests)
+    released = await bench.read(WINDOW_STATUS)
+
+    # A fragment granted while an op of the window remains is refused, and one granted after the last
+    # response passes. The grant lies from the port's acceptance to the controller's valid.
+    early_refused, late_passed, wrong = 0, 0, []
+    for checker in bench.mission.ports.values():
+        for request in checker.completed:
+            phys = bench.map.decode(request.addr)
+            if phys.row != SLOW_OLD_ROW or request.cycle <= commit_cycle + 2:
+                continue
+            part = request.parts[0]
+            if part is axi_checkers.REFUSED:
+                if request.cycle > last_response:
+                    wrong.append(f"{request.port} {request.kind} taken at cycle {request.cycle} refused after the "
+                                 f"last BIST response at cycle {last_response}")
+                else:
+                    early_refused += 1
+            elif part is not None:
+                if part.valid_cycle <= last_response:
+                    wrong.append(f"{request.port} {request.kind} forwarded at cycle {part.valid_cycle} while BIST "
+                                 f"responses were open until cycle {last_response}")
+                else:
+                    late_passed += 1
+                    bench.expect(set(request.resp) == {OKAY}, f"forwarded probe answered {request.resp}")
+    refused_last = max((request.cycle for checker in bench.mission.ports.values() for request in checker.completed
+                        if bench.map.decode(request.addr).row == SLOW_OLD_ROW
+                        and request.parts[0] is axi_checkers.REFUSED), default=None)
+    passed_first = min((request.parts[0].valid_cycle for checker in bench.mission.ports.values()
+                        for request in checker.completed
+                        if bench.map.decode(request.addr).row == SLOW_OLD_ROW and request.cycle > commit_cycle
+                        and request.parts[0] not in (None, axi_checkers.REFUSED)), default=None)
+    log.info(f"slow B: {open_writes} BIST writes open at the commit (cycle {commit_cycle}), last BIST response at "
+             f"cycle {last_response}, old-row probes refused before it {early_refused}, forwarded after it "
+             f"{late_passed}, last refused taken at {refused_last}, first forwarded at the controller at "
+             f"{passed_first}, {final}, WINDOW_STATUS 0x{released:03x}")
+    for text in wrong[:6]:
+        bench.expect(False, text)
+    bench.expect(early_refused >= 3 and late_passed >= 3,
+                 f"too few probes on one side: {early_refused} refused before the last response, "
+                 f"{late_passed} forwarded after it")
+    bench.expect(last_response - commit_cycle >= 200, f"last BIST response {last_response - commit_cycle} cycles "
+                 f"after the commit, too soon to see the hold")
+    bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
+                 f"run ended {final}, expected program error with ERROR 9")
+    bench.expect(released & 0xF1 == 0x1, f"WINDOW_STATUS 0x{released:03x} after the last response")
+    resp = await bench.probe("tm_axi", "read", 0, 104)
+    bench.expect(resp == DECERR, f"read of row 104 in the new window answered {resp}")
+    await bench.check_log("slow B")
+    await bench.finish("window change with slow B")
 
 
 # =============================================================================
@@ -1141,6 +1307,87 @@ async def midrun_drain_state(dut):
 
 
 # =============================================================================
+# Windows released one by one beside a diagnostic loop
+# =============================================================================
+WINDOW1_MOVES = (((1, 0, 400, 409), 305, 0), ((1, 0, 500, 509), 405, 1))
+TRACE_READS   = 10
+
+
+@cocotb.test()
+async def windows_released_one_by_one(dut):
+    """Window 1 moved twice while a diagnostic loop runs in window 0."""
+    bench = await bring_up(dut, 21, stall=0.1)
+    env = bench.env
+    windows = [(1, 0, 100, 115), (1, 0, 300, 309), (0, 0, 0, 0), (0, 0, 0, 0)]
+    program = [element(0, fast=FAST_ROW, ops="r0,w1,r1,w0"), end()]
+    cfg = bench.online_config(100, 101, windows, mode=MODE_DIAG, columns=3)
+    cfg.diag = 0
+    cfg.diag_repeats = 3000
+    await env.configure(cfg)
+    await env.load_program(program)
+    await bench.windows(windows)
+    await bench.commit()
+    await bench.wait_quiet()
+    await bench.write(SHARE, SHARE_FAST)
+    bench.attach(cfg, program)
+    background(bench, bursts=80, workers=2, gap=4)
+    await start(bench)
+    await bench.wait_state((STATE_RUNNING,))
+
+    held_reads = 0
+    notes = []
+    for new_window, old_row, gap in WINDOW1_MOVES:
+        label = f"window 1 to rows {new_window[2]} to {new_window[3]}"
+        resp = await bench.probe("cpu_axi", "read", 0, 105, limit=600)
+        bench.expect(resp == DECERR, f"{label}: read of window 0 row 105 answered {resp}")
+        resp = await bench.probe("tm_axi", "read", 0, old_row, limit=600)
+        bench.expect(resp == DECERR, f"{label}: read of row {old_row} answered {resp} before the change")
+
+        # No drain left from the last change, so the set is active in the second cycle after its commit
+        value = await bench.poll_window(lambda v: not v & (WS_DRAIN | WS_PENDING), 20_000)
+        bench.expect(not value & (WS_DRAIN | WS_PENDING), f"{label}: drain or set pending before the commit, "
+                     f"WINDOW_STATUS 0x{value:03x}")
+        await bench.window(1, *new_window)
+        trace = await bench.commit_traced(TRACE_READS, gap)
+        held = [edge for edge, value in trace if value & 0x20]
+        pending = [edge for edge, value in trace if value & WS_PENDING]
+        held_reads += len(held)
+        notes.append(f"{label}: " + " ".join(f"{edge}:0x{value:03x}" for edge, value in trace))
+        last = trace[-1][1]
+        bench.expect(last & 0xF == 0x3 and not last & WS_PENDING,
+                     f"{label}: set not active {trace[-1][0]} edges after its commit, WINDOW_STATUS 0x{last:03x}")
+        bench.expect(all(edge <= 4 for edge in held) and len(held) <= 1,
+                     f"{label}: window 1 held in the reads at edges {held}, expected for one cycle only")
+        bench.expect(all(edge <= 3 for edge in pending),
+                     f"{label}: set pending in the reads at edges {pending}, expected in the cycle after the commit")
+
+        # Old rows open again, with the loop still running
+        value = await bench.poll_window(lambda v: not v & 0x20, 2000)
+        bench.expect(not value & 0x20, f"{label}: window 1 still held 2,000 cycles after the commit, "
+                     f"WINDOW_STATUS 0x{value:03x}")
+        for prefix, kind in (("tm_axi", "write"), ("cpu_axi", "read"), ("cpu_axi", "write"), ("tm_axi", "read")):
+            resp = await bench.probe(prefix, kind, 0, old_row, limit=2000)
+            bench.expect(resp == OKAY, f"{label}: {prefix} {kind} of old row {old_row} answered {resp} after the "
+                         f"release, expected OKAY")
+        status = await bench.status()
+        bench.expect(state_of(status) == STATE_RUNNING, f"{label}: STATUS 0x{status:08x}, the loop stopped")
+
+    bench.expect(held_reads == 1, f"window 1 seen held in {held_reads} reads over two commits read on opposite "
+                 f"edges, a hold of exactly one cycle shows in one")
+    await bench.write(CTRL, ABORT)
+    final = await env.wait_final(RUN_LIMIT)
+    bench.expect(final.state == STATE_ABORTED, f"ABORT ended {final}")
+    quiet = await bench.wait_quiet()
+    for row, want in ((105, DECERR), (305, OKAY), (405, OKAY), (505, DECERR)):
+        resp = await bench.probe("tm_axi", "read", 0, row)
+        bench.expect(resp == want, f"read of row {row} after the loop answered {resp}, expected {want}")
+    log.info("released one by one: WINDOW_STATUS reads (edge:value) " + "; ".join(notes)
+             + f"; after ABORT 0x{quiet:03x}, {final}")
+    await bench.check_log("windows released one by one")
+    await bench.finish("windows released one by one")
+
+
+# =============================================================================
 # Diagnostic loops
 # =============================================================================
 async def diagnostic_case(dut, seed, ops, faults, what, move_unused=False):
@@ -1181,21 +1428,21 @@ async def diagnostic_case(dut, seed, ops, faults, what, move_unused=False):
 
     notes = []
     if move_unused:
-        # Window 1 is not in use, but its old version is held while the loop runs
+        # Window 1 is not in use, so its old version is held for one cycle only while the loop runs
         await bench.window(1, 1, 0, 400, 409)
         await bench.commit()
         await ClockCycles(dut.clk, 8)
         held = await bench.read(WINDOW_STATUS)
+        resp = await bench.probe("tm_axi", "read", 0, 305, limit=400)
         await bench.window(1, 1, 0, 500, 509)
         await bench.commit()
-        await ClockCycles(dut.clk, 8)
-        pending = await bench.read(WINDOW_STATUS)
-        resp = await bench.probe("tm_axi", "read", 0, 305, limit=400)
-        notes.append(f"after moving window 1: 0x{held:03x}, after moving it again: 0x{pending:03x}, read of "
+        active = await bench.poll_window(lambda value: not value & WS_PENDING, 2000)
+        notes.append(f"after moving window 1: 0x{held:03x}, after moving it again: 0x{active:03x}, read of "
                      f"row 305 {resp}")
-        bench.expect(held & 0x20 and resp == DECERR,
-                     f"old window 1 not held during the loop: WINDOW_STATUS 0x{held:03x}, row 305 read {resp}")
-        bench.expect(pending & WS_PENDING, f"second move of window 1 not pending: 0x{pending:03x}")
+        bench.expect(not held & 0x20 and resp == OKAY,
+                     f"old window 1 held during the loop although not in use: WINDOW_STATUS 0x{held:03x}, row 305 "
+                     f"read {resp}")
+        bench.expect(not active & WS_PENDING, f"second move of window 1 still pending: 0x{active:03x}")
 
     await bench.until(lambda: len(bench.bist.r_cycles) >= 6 * reads_per_repeat, 200_000, "six repeats")
     status = await bench.status()
