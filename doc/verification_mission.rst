@@ -350,6 +350,62 @@ top_online_commit_mid_burst     A commit over the rows of a 16-beat and a 256-be
                                 those are forwarded and the rest refused, one B
                                 with DECERR, OKAY then DECERR R beats with
                                 ``rlast`` on the last only
+top_online_share_slow_reads     As the share cases, with no controller queue limit,
+                                R and B after 550 to 650 cycles, one ID a feeder
+                                and bursts of 16 and 256 beats, so mission heads
+                                wait at their ID limit while R and W have idle
+                                cycles. The BIST loops a read-only element, which
+                                its 128 read trackers keep supplied at this latency
+top_online_share_slow_writes    The same with a write-only element and mission
+                                reads only, because 64 open BIST writes at this
+                                latency cannot take 1/8 of a busy W channel
+top_online_diag_full_rate       MODE diagnostic, SHARE 255, no mission traffic,
+                                streaming controller. A write-only and then a
+                                read-only element over 4,096 steps (two rows of
+                                every bank and column) each loop until ABORT. The
+                                rate is the number of accepted AW (or AR) of the
+                                BIST in the 4,096 cycles that start 256 cycles
+                                after its first accepted request, and must be at
+                                least 0.9. The window holds one fence of the
+                                write loop. Every address of the range must hold
+                                the written data, and the read loop must end with
+                                no fail and READ_COUNT equal to the BIST reads
+                                returned
+==============================  ==================================================
+
+The window tests of ``dv/lists/top-window.tests`` (module ``test_top_window``)
+that check the release of held windows are listed in the table below.
+
+==============================  ==================================================
+Test                            Stimulus and checks
+==============================  ==================================================
+top_window_released_one_by_one  A diagnostic read-write loop in window 0 while
+                                window 1, not in use, is moved twice. Each commit
+                                is written with no drain in progress and followed
+                                by WINDOW_STATUS reads on the pins every two
+                                cycles, the first commit's reads on even edges
+                                from it and the second's on odd ones. The set must
+                                be active, pending must show only in the cycle
+                                after the commit, and window 1 must show held in
+                                exactly one read over both commits (one cycle, as
+                                the reads of the two commits fall on opposite
+                                edges), with one cycle of tolerance for the read
+                                path. Mission writes and reads of window 1's old
+                                rows must then pass with their data, the loop
+                                keeps running, and window 0 refuses its rows
+                                before, during and after
+top_window_change_slow_b        An online March C- in window 0 with B after 500
+                                to 700 cycles. Window 0 is shrunk with BIST
+                                writes open while both ports probe an old row
+                                one access at a time. The run must stop with
+                                ERROR 9. A probe forwarded at or before the last
+                                BIST response, or refused after being taken
+                                later than it, is an error, and at least three
+                                probes must fall on each side
+top_window_diag_read_only       The read-only diagnostic loop also moves window 1,
+                                which is not in use, twice. Its old rows must
+                                pass during the loop and the second move must not
+                                stay pending
 ==============================  ==================================================
 
 6 Not covered
@@ -364,3 +420,7 @@ The following are not checked by these tests.
   but not judged.
 - Wait states of failure map reads under a log write.
 - Exclusive accesses (``awlock`` and ``arlock`` set).
+- The cycle of a held window's release, which the ports show only within
+  bounds. A mission fragment is granted between its acceptance at the port and
+  its valid at the controller, and WINDOW_STATUS can be read only every second
+  cycle.
