@@ -552,9 +552,9 @@ async def window_change_slow_b(dut):
 
     # Old row 112 probed from both ports across the commit, the hold and the release
     flag = {"running": True}
-    tasks = [cocotb.start_soon(prober(bench, "tm_axi", "read", SLOW_OLD_ROW, 0, 11, flag)),
-             cocotb.start_soon(prober(bench, "cpu_axi", "write", SLOW_OLD_ROW, 1, 12, flag)),
-             cocotb.start_soon(prober(bench, "cpu_axi", "read", SLOW_OLD_ROW, 2, 13, flag))]
+    probes = (("tm_axi", "read"), ("cpu_axi", "write"), ("cpu_axi", "read"), ("tm_axi", "write"), ("tm_axi", "read"))
+    tasks = [cocotb.start_soon(prober(bench, prefix, kind, SLOW_OLD_ROW, number, 10 + number, flag))
+             for number, (prefix, kind) in enumerate(probes)]
     await ClockCycles(dut.clk, 40)
     open_writes = bench.bist_writes_open
     await bench.window(0, *SLOW_NEW)
@@ -565,6 +565,9 @@ async def window_change_slow_b(dut):
     bench.expect(error_of(status) == ERROR_WINDOW_CHANGE and state_of(status) in (STATE_STOPPING, STATE_PROG_ERROR),
                  f"STATUS 0x{status:08x} after the commit, expected stopping or program error with ERROR 9")
 
+    await ClockCycles(dut.clk, 100)
+    during = await bench.read(WINDOW_STATUS)
+    during_open = bench.bist_writes_open
     final = await env.wait_final(RUN_LIMIT)
     await bench.until(lambda: bench.bist_open() == 0, 20_000, "every BIST response")
     await ClockCycles(dut.clk, 400)
@@ -616,6 +619,8 @@ async def window_change_slow_b(dut):
                  f"after the commit, too soon to see the hold")
     bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
                  f"run ended {final}, expected program error with ERROR 9")
+    bench.expect(not during_open or during & 0x10, f"old window 0 not held with {during_open} BIST writes open, "
+                 f"WINDOW_STATUS 0x{during:03x}")
     bench.expect(released & 0xF1 == 0x1, f"WINDOW_STATUS 0x{released:03x} after the last response")
     resp = await bench.probe("tm_axi", "read", 0, 104)
     bench.expect(resp == DECERR, f"read of row 104 in the new window answered {resp}")
