@@ -447,8 +447,12 @@ RATE_SPAN   = 4096
 RATE_BG     = 0x5A_C3A5_0FF0_3C96_E187
 
 
-async def diagnostic_rate_run(online, diag, kind, cycles):
-    """One diagnostic loop of the element at DIAG, with the accepted requests of one channel counted."""
+async def diagnostic_rate_run(online, diag, kind, cycles, minimum=0):
+    """One diagnostic loop of the element at DIAG, with the accepted requests of one channel counted.
+
+    The loop runs past the window of measurement until at least minimum requests are accepted, or for
+    as long again as the window.
+    """
     dut = online.dut
     env = online.env
     await online.write(DIAG, diag)
@@ -465,7 +469,7 @@ async def diagnostic_rate_run(online, diag, kind, cycles):
         raise AssertionError(f"diagnostic {kind} loop: no request reached the controller")
     first = cycles[0] + RATE_RAMP
     last = first + RATE_SPAN
-    while env.ctrl.cycle < last + 16:
+    while env.ctrl.cycle < last + 16 or (len(cycles) < minimum and env.ctrl.cycle < last + RATE_SPAN):
         await ClockCycles(dut.clk, 64)
         status = await online.status()
         assert status & 0xF == STATE_RUNNING, f"diagnostic {kind} loop left running: STATUS 0x{status:08x}"
@@ -501,11 +505,11 @@ async def diagnostic_full_rate(dut):
     env.ctrl.on_r.append(lambda beat: returned.append(beat.cycle) if beat.axi_id >> 7 == 0 and beat.last else None)
 
     problems = []
-    write_rate, write_stop = await diagnostic_rate_run(online, 0, "write", writes)
+    steps = walk(Range(Phys(0, 0, 0, 0, 0), Phys(0, 3, 3, 1, 127)), FAST_COL, False)
+    write_rate, write_stop = await diagnostic_rate_run(online, 0, "write", writes, minimum=len(steps))
     await env.wait_idle_controller(4000)
 
     # Every address of the range holds the element's data once a whole repeat was written
-    steps = walk(Range(Phys(0, 0, 0, 0, 0), Phys(0, 3, 3, 1, 127)), FAST_COL, False)
     wrong = [phys for phys in steps
              if env.memory.peek_burst(AddressMap().encode(phys)) != expected_burst(0, RATE_BG, phys, BG_SOLID, False)]
     if len(writes) < len(steps):
