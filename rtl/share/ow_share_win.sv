@@ -9,7 +9,8 @@ module ow_share_win
     parameter int unsigned MISSION_LANES = 4,
     parameter int unsigned BIST_LANES    = 2,
     parameter int unsigned LANES         = MISSION_LANES + BIST_LANES,
-    parameter int unsigned CHANNELS      = 2
+    parameter int unsigned CHANNELS      = 2,
+    parameter int unsigned SLOTS         = 2 * WINDOWS
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,10 +25,8 @@ module ow_share_win
     input  logic [        LANES-1:0][RANK_W-1:0] lane_rank,
     input  logic [        LANES-1:0][ ROW_W-1:0] lane_row,
     output logic [MISSION_LANES-1:0]             mission_closed,
-    input  logic [   BIST_LANES-1:0]             bist_valid,
-    input  logic [   BIST_LANES-1:0]             bist_grant,
-    output logic [   BIST_LANES-1:0]             bist_decided,
-    output logic [   BIST_LANES-1:0]             bist_allowed,
+    output logic [   BIST_LANES-1:0][ SLOTS-1:0] bist_hits,
+    output logic [        SLOTS-1:0]             allowed_mask,
 
     // Forward counts, forwarding grants and controller completions
     input logic [PORTS-1:0][ MISSION_IDS-1:0][OUTSTANDING_W-1:0] ar_outstanding,
@@ -42,8 +41,11 @@ module ow_share_win
     input logic [PORTS-1:0][MISSION_ID_W-1:0]                    b_done_id,
 
     // Hold release
-    input logic bist_busy,
-    input logic engine_idle,
+    input logic               bist_busy,
+    input logic               engine_idle,
+    input logic [WINDOWS-1:0] windows_busy,
+    input logic               soft_reset,
+    input logic               soft_reset_busy,
 
     // Status
     output logic               drain_busy,
@@ -53,10 +55,8 @@ module ow_share_win
     output window_t [ WINDOWS-1:0]                                                held_windows,
     output logic    [ WINDOWS-1:0]                                                draining,
     output logic    [CHANNELS-1:0][PORTS-1:0][MISSION_IDS-1:0][OUTSTANDING_W-1:0] drain_count,
-    output logic                                                                  release_hold
+    output logic    [ WINDOWS-1:0]                                                release_hold
 );
-
-  localparam int unsigned SLOTS = 2 * WINDOWS;
 
   // ==========================================================================
   // Held slots
@@ -64,7 +64,19 @@ module ow_share_win
   // The commit pulse comes one cycle ahead of the new set, so the windows of
   // the pulse cycle are the old versions. Held slots, drain counts and
   // draining marks all load on the edge that makes the new set active.
-  assign release_hold = !bist_busy && engine_idle;
+  //
+  // A slot is released when no op of the engine belongs to its window, or
+  // when the whole BIST is idle. IDs issued before a soft reset belong to no
+  // known window, so the per-window release waits until they are retired.
+  logic bist_idle;
+  logic reset_quiet;
+
+  assign bist_idle   = !bist_busy && engine_idle;
+  assign reset_quiet = !soft_reset && !soft_reset_busy;
+
+  for (genvar w = 0; w < WINDOWS; w++) begin : g_release
+    assign release_hold[w] = (reset_quiet && !windows_busy[w]) || bist_idle;
+  end
 
   // Registers apply a commit only when no changed window is still held, so
   // one slot per window index is enough.
@@ -76,7 +88,7 @@ module ow_share_win
       end else if (commit && changed[w]) begin
         held[w]         <= 1'b1;
         held_windows[w] <= windows[w];
-      end else if (release_hold) begin
+      end else if (release_hold[w]) begin
         held[w] <= 1'b0;
       end
     end
@@ -150,26 +162,11 @@ module ow_share_win
   // Lane decisions
   // ==========================================================================
   // Mission lanes decide in the cycle of the grant, with the map and windows
-  // of that cycle, so a head is granted in its first cycle.
-  //
-  // BIST lanes compare one cycle ahead of the grant and apply the valid,
-  // draining and held masks of the grant cycle. Slot contents change only on
-  // the activation edge, so a BIST lane is undecided in the first cycle of
-  // a new set and in the first cycle of every new request. A held window
-  // leaves the BIST set only while no BIST request is presented, so a
-  // decision made a cycle earlier still holds.
-  logic               activated;
+  // of that cycle, so a head is granted in its first cycle. BIST lanes
+  // compare the request at the stage input, and the stage applies the
+  // allowed mask of each cycle to the hits it stores.
   logic [WINDOWS-1:0] active_valid;
   logic [  SLOTS-1:0] closed_mask;
-  logic [  SLOTS-1:0] allowed_mask;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      activated <= 1'b0;
-    end else begin
-      activated <= commit;
-    end
-  end
 
   for (genvar w = 0; w < WINDOWS; w++) begin : g_valid
     assign active_valid[w] = windows[w].valid;
@@ -193,25 +190,7 @@ module ow_share_win
     if (lane < MISSION_LANES) begin : g_mission
       assign mission_closed[lane] = (hit_now & closed_mask) != '0;
     end else begin : g_bist
-      localparam int unsigned INDEX = lane - MISSION_LANES;
-
-      logic [SLOTS-1:0] slot_hit;
-      logic             decided;
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          slot_hit <= '0;
-          decided  <= 1'b0;
-        end else begin
-          decided <= bist_valid[INDEX] && !bist_grant[INDEX];
-          if (bist_valid[INDEX]) begin
-            slot_hit <= hit_now;
-          end
-        end
-      end
-
-      assign bist_decided[INDEX] = decided && !activated;
-      assign bist_allowed[INDEX] = (slot_hit & allowed_mask) != '0;
+      assign bist_hits[lane-MISSION_LANES] = hit_now;
     end
   end
 
