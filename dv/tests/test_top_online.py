@@ -13,7 +13,7 @@ from axi_checkers import (DECERR, FIXED, FRAGMENT_BEATS, INCR, OKAY, REFUSED, WR
                           requests_touching, sample, split_downstream_id)
 from ow_ref import (BG_SOLID, FAST_BG, FAST_COL, FAST_ROW, REG, AddressMap, Phys, Range, element, end, expected_burst,
                     loop, march_c_minus, walk)
-from scoreboards import FirewallScoreboard
+from scoreboards import FirewallScoreboard, IdScoreboard
 from top_env import TopEnv
 
 log = logging.getLogger("cocotb.online")
@@ -91,7 +91,16 @@ class Online:
         self.firewall_monitor = FirewallMonitor(self.bench, self.firewall)
         self.share = ShareMonitor(self.bench.sampler)
         self.feeders = []
+        self.ids = None
         self.firewall_monitor.apb.listeners.append(self._apb_error)
+
+    def watch_ids(self):
+        """Every BIST ID at the controller port answered once and never reused while outstanding."""
+        self.ids = IdScoreboard()
+        ctrl = self.env.ctrl
+        for observers, hook in ((ctrl.on_ar, self.ids.on_ar), (ctrl.on_aw, self.ids.on_aw),
+                                (ctrl.on_r, self.ids.on_r), (ctrl.on_b, self.ids.on_b)):
+            observers.append(hook)
 
     def _apb_error(self, cycle, write, offset, data, error):
         if error:
@@ -178,6 +187,10 @@ class Online:
             for line in requests_touching(bench, byte_addr):
                 log.info(f"byte 0x{byte_addr:x}: {line}")
         errors = self.firewall.finish()
+        if self.ids is not None:
+            errors += self.ids.errors
+            if self.ids.outstanding():
+                errors.append(f"{self.ids.outstanding()} IDs at the controller never answered")
         for text in errors[:8]:
             bench.sampler.error(text)
         log.info(f"{what}: fragments forwarded {bench.forward.fragments_forwarded}, refused "
@@ -304,6 +317,8 @@ async def share_case(dut, name, kinds, lengths, stalls=(), seed=1, fast=FAST_BG,
     env.ctrl.read_queue_limit = queue
     env.ctrl.write_queue_limit = queue
     stall_controller(env, stalls)
+    if queue is None:
+        online.watch_ids()
     await bist_window(online, fast=fast, program=program)
     await online.write(IRQ_STATUS, 0xFF)
 
@@ -483,6 +498,7 @@ async def diagnostic_rate_run(online, diag, kind, cycles, minimum=0):
 async def diagnostic_full_rate(dut):
     """SHARE 255, no mission traffic, streaming controller: a write-only and a read-only diagnostic loop."""
     online = await bring_up(dut, 9)
+    online.watch_ids()
     env = online.env
     env.ctrl.streaming(True)
     env.ctrl.read_sample = "return"
