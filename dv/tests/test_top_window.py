@@ -124,6 +124,7 @@ class Bench:
         self.env.ctrl.on_w.append(self.requests.on_w)
         self.mission.forward.listeners.append(self._forward)
         self.problems = []
+        self.last_commit_cycle = None
 
     # Controller observers
     def _on_aw(self, beat):
@@ -227,6 +228,7 @@ class Bench:
         edge = 0
         trace = []
         await FallingEdge(dut.clk)
+        self.last_commit_cycle = self.cycle
         if gap:
             dut.apb_psel.value = 0
             dut.apb_penable.value = 0
@@ -1493,3 +1495,340 @@ async def diag_read_only_two_reads(dut):
 async def diag_read_write_loop(dut):
     faults = [Transition(Cell(0, 0, 0, 101, 3, 12), True), StuckAt(Cell(0, 0, 0, 100, 30, 70), 0)]
     await diagnostic_case(dut, 20, "r0,w1,r1,w0", faults, "diagnostic read-write loop")
+
+
+# =============================================================================
+# Window hand-over cases from the protocol model
+# =============================================================================
+ROW_A = 200
+ROW_B = 201
+NO_WINDOW = (0, 0, 0, 0)
+HANDOVER_PROBES = 4
+
+
+class Handover:
+    """Single-address elements, mission reads of row A on both ports, and the BIST requests seen."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.requests = []
+        self.flag = {"running": False}
+        self.tasks = []
+        self.commit_cycle = None
+        bench.mission.forward.listeners.append(
+            lambda event, *items: self.requests.append(items) if event == "bist" else None)
+
+    async def setup(self, windows, program, mode=MODE_ONLINE, second_range=None, attach=True):
+        bench = self.bench
+        cfg = bench.online_config(ROW_A, ROW_A, windows, mode=mode, columns=0)
+        if second_range is not None:
+            cfg.ranges[1] = Range(Phys(0, 0, 0, second_range, 0), Phys(0, 0, 0, second_range, 0))
+        await bench.env.configure(cfg)
+        await bench.env.load_program(program)
+        await bench.windows(windows)
+        await bench.commit()
+        await bench.wait_quiet()
+        await bench.write(SHARE, 255)
+        if attach:
+            bench.attach(cfg, program)
+        return cfg
+
+    def probe(self, row=ROW_A):
+        self.flag["running"] = True
+        for number in range(HANDOVER_PROBES):
+            prefix = ("tm_axi", "cpu_axi")[number % 2]
+            self.tasks.append(cocotb.start_soon(prober(self.bench, prefix, "read", row, 8 + number, 4 + number,
+                                                       self.flag)))
+
+    async def stop_probes(self):
+        self.flag["running"] = False
+        for task in self.tasks:
+            await task
+        self.tasks = []
+
+    async def commit_now(self):
+        await self.bench.commit_traced(1)
+        self.commit_cycle = self.bench.last_commit_cycle
+
+    def bist_seen(self, kind, row):
+        return [request for channel, request in self.requests
+                if channel == ("aw" if kind == "write" else "ar") and self.bench.map.decode(request.addr).row == row]
+
+    def last_response(self):
+        return max((request.done_cycle for _, request in self.requests), default=-1)
+
+    def judge(self, what, last_response, row=ROW_A):
+        """Row probes taken after the commit: refused up to the last BIST response, forwarded after it."""
+        bench = self.bench
+        refused, forwarded = 0, 0
+        for checker in bench.mission.ports.values():
+            for request in checker.completed:
+                if bench.map.decode(request.addr).row != row or request.cycle <= self.commit_cycle + 2:
+                    continue
+                part = request.parts[0]
+                if part is axi_checkers.REFUSED:
+                    refused += 1
+                    bench.expect(request.cycle <= last_response, f"{what}: {request.port} read of row {row} taken at "
+                                 f"cycle {request.cycle} refused after the last BIST response at {last_response}")
+                elif part is not None:
+                    forwarded += 1
+                    bench.expect(part.valid_cycle > last_response, f"{what}: {request.port} read of row {row} "
+                                 f"forwarded at cycle {part.valid_cycle}, BIST response open until {last_response}")
+        bench.expect(refused >= 3 and forwarded >= 3, f"{what}: {refused} probes refused and {forwarded} "
+                     f"forwarded after the commit, too few on one side")
+        return refused, forwarded
+
+
+async def wait_bist_aw(bench, limit=4000):
+    await bench.until(lambda: sample(bench.dut.ddr_axi_awvalid) == 1
+                      and split_downstream_id(sample(bench.dut.ddr_axi_awid))[0] == 0, limit,
+                      "BIST AW at the controller port")
+
+
+async def handover_presented(dut, seed, what, abort=False, settle=0):
+    """An element's only write presented at the controller with AW held, then its window removed."""
+    bench = await bring_up(dut, seed, stall=0.0)
+    env = bench.env
+    env.ctrl.write_latency = (40, 60)
+    handover = Handover(bench)
+    windows = [NO_WINDOW, (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
+    await handover.setup(windows, [element(0, ops="w0"), end()])
+    handover.probe()
+    env.ctrl.hold_on["aw"] = True
+    await start(bench)
+    await wait_bist_aw(bench)
+    if settle:
+        await ClockCycles(dut.clk, settle)
+    if abort:
+        await bench.write(CTRL, ABORT)
+    await bench.window(1, 0)
+    await handover.commit_now()
+    await ClockCycles(dut.clk, 6)
+    status = await bench.status()
+    held = await bench.read(WINDOW_STATUS)
+    await ClockCycles(dut.clk, 50)
+    held_late = await bench.read(WINDOW_STATUS)
+    env.ctrl.hold_on["aw"] = False
+    final = await env.wait_final(RUN_LIMIT)
+    await bench.until(lambda: bench.bist_open() == 0, 4000, "the BIST write's B")
+    await ClockCycles(dut.clk, 100)
+    await handover.stop_probes()
+    released = await bench.read(WINDOW_STATUS)
+    irq_status = await bench.read(IRQ_STATUS)
+    writes = handover.bist_seen("write", ROW_A)
+    last_response = handover.last_response()
+    refused, forwarded = handover.judge(what, last_response)
+    log.info(f"{what}: STATUS 0x{status:08x} after the commit, WINDOW_STATUS 0x{held:03x}, 0x{held_late:03x} "
+             f"with AW held, 0x{released:03x} after the B, {len(writes)} BIST writes to row A, last BIST response "
+             f"at cycle {last_response}, commit at {handover.commit_cycle}, probes refused {refused}, forwarded "
+             f"{forwarded}, {final}")
+    if abort:
+        bench.expect(final.state == STATE_ABORTED, f"{what}: run ended {final}, expected aborted")
+    else:
+        bench.expect(error_of(status) == ERROR_WINDOW_CHANGE and state_of(status) == STATE_STOPPING,
+                     f"{what}: STATUS 0x{status:08x} after the commit, expected stopping with ERROR 9")
+        bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
+                     f"{what}: run ended {final}, expected program error with ERROR 9")
+    bench.expect(not irq_status & IRQ_FATAL and final.error != ERROR_OUTSIDE, f"{what}: fatal stop, {final}")
+    bench.expect(held & 0x20 and held_late & 0x20, f"{what}: window 1 not held with the write's AW held, "
+                 f"WINDOW_STATUS 0x{held:03x} and 0x{held_late:03x}")
+    bench.expect(len(writes) == 1 and writes[0].done_cycle > 0, f"{what}: {len(writes)} BIST writes to row A answered")
+    bench.expect(released & 0xFF == 0, f"{what}: WINDOW_STATUS 0x{released:03x} after the B")
+    await bench.check_log(what)
+    await bench.finish(what)
+
+
+@cocotb.test()
+async def abort_with_op_presented(dut):
+    """ABORT with the only write held at the controller's AW, then its window removed: held until the B."""
+    await handover_presented(dut, 31, "abort with the write presented", abort=True)
+
+
+@cocotb.test()
+async def remove_with_op_presented(dut):
+    """The window of a write removed as soon as its AW is presented: ERROR 9, held until the B."""
+    await handover_presented(dut, 32, "removal with the write presented")
+
+
+@cocotb.test()
+async def remove_with_op_waiting(dut):
+    """The same with the AW held for eight cycles before the commit."""
+    await handover_presented(dut, 33, "removal with the write waiting", settle=8)
+
+
+@cocotb.test()
+async def soft_reset_with_window_held(dut):
+    """Window of a write with its B held removed, then a soft reset: held as long as SRST_BUSY."""
+    bench = await bring_up(dut, 34, stall=0.0)
+    env = bench.env
+    what = "soft reset with window 1 held"
+    handover = Handover(bench)
+    windows = [NO_WINDOW, (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
+    await handover.setup(windows, [element(0, ops="w0"), end()], attach=False)
+    stray = await bench.read(STRAY_COUNT)
+    handover.probe()
+    env.ctrl.hold_on["b"] = True
+    await start(bench)
+    await bench.until(lambda: bench.bist_writes_open >= 1, 4000, "BIST write at the controller")
+    await ClockCycles(dut.clk, 10)
+    await bench.window(1, 0)
+    await handover.commit_now()
+    await ClockCycles(dut.clk, 4)
+    stopped = await bench.status()
+    await bench.write(CTRL, SOFT_RESET)
+    trace = []
+
+    async def sample_both():
+        cycle = bench.cycle
+        status = await bench.status()
+        trace.append((cycle, status, await bench.read(WINDOW_STATUS)))
+
+    for _ in range(12):
+        await sample_both()
+    env.ctrl.hold_on["b"] = False
+    await bench.until(lambda: bench.bist_open() == 0, 4000, "the BIST write's B")
+    b_cycle = handover.last_response()
+    for _ in range(12):
+        await sample_both()
+    await ClockCycles(dut.clk, 100)
+    await handover.stop_probes()
+    after = await bench.read(STRAY_COUNT)
+    refused, forwarded = handover.judge(what, b_cycle)
+    log.info(f"{what}: STATUS 0x{stopped:08x} before the soft reset, B at cycle {b_cycle}, (cycle, STATUS, "
+             f"WINDOW_STATUS) " + " ".join(f"({cycle}, 0x{status:08x}, 0x{window:03x})"
+                                           for cycle, status, window in trace)
+             + f", probes refused {refused}, forwarded {forwarded}")
+    bench.expect(error_of(stopped) == ERROR_WINDOW_CHANGE, f"{what}: STATUS 0x{stopped:08x} after the commit, "
+                 f"expected ERROR 9")
+    for cycle, status, window in trace:
+        if cycle < b_cycle:
+            bench.expect(status & SRST_BUSY and window & 0x20, f"{what}: cycle {cycle} before the B: STATUS "
+                         f"0x{status:08x}, WINDOW_STATUS 0x{window:03x}, expected SRST_BUSY and window 1 held")
+        elif cycle > b_cycle + 8:
+            bench.expect(not status & SRST_BUSY and not window & 0x20, f"{what}: cycle {cycle} after the B: STATUS "
+                         f"0x{status:08x}, WINDOW_STATUS 0x{window:03x}, expected neither SRST_BUSY nor a hold")
+    bench.expect(after == stray, f"{what}: STRAY_COUNT {stray} before and {after} after the soft reset")
+    await bench.finish(what)
+
+
+@cocotb.test()
+async def fenced_start_with_window_held(dut):
+    """Write to row A in window 1 with its B held, a fenced element over row B next, then window 1 removed."""
+    bench = await bring_up(dut, 35, stall=0.0)
+    env = bench.env
+    what = "fenced start with window 1 held"
+    handover = Handover(bench)
+    windows = [(1, 0, ROW_B, ROW_B), (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
+    await handover.setup(windows, [element(0, ops="w0"), element(1, ops="w0"), end()], second_range=ROW_B)
+    handover.probe()
+    env.ctrl.hold_on["b"] = True
+    await start(bench)
+    await bench.until(lambda: bench.bist_writes_open >= 1, 4000, "BIST write at the controller")
+    await ClockCycles(dut.clk, 40)
+    early_b = handover.bist_seen("write", ROW_B)
+    await bench.window(1, 0)
+    await handover.commit_now()
+    await ClockCycles(dut.clk, 4)
+    status = await bench.status()
+    held = await bench.read(WINDOW_STATUS)
+    await ClockCycles(dut.clk, 40)
+    env.ctrl.hold_on["b"] = False
+    final = await env.wait_final(RUN_LIMIT)
+    await bench.until(lambda: bench.bist_open() == 0, 4000, "the BIST write's B")
+    await ClockCycles(dut.clk, 100)
+    await handover.stop_probes()
+    irq_status = await bench.read(IRQ_STATUS)
+    writes_a = handover.bist_seen("write", ROW_A)
+    writes_b = handover.bist_seen("write", ROW_B)
+    last_response = max(request.done_cycle for request in writes_a) if writes_a else -1
+    refused, forwarded = handover.judge(what, last_response)
+    log.info(f"{what}: STATUS 0x{status:08x}, WINDOW_STATUS 0x{held:03x} after the commit, writes to row A "
+             f"{len(writes_a)} answered at {last_response}, to row B {[r.cycle for r in writes_b]}, probes refused "
+             f"{refused}, forwarded {forwarded}, {final}")
+    bench.expect(not early_b, f"{what}: write to row B at cycle {early_b[0].cycle if early_b else 0} before the "
+                 f"B of the write to row A")
+    bench.expect(all(request.cycle > last_response for request in writes_b),
+                 f"{what}: write to row B before the B of the write to row A at cycle {last_response}")
+    bench.expect(error_of(status) == ERROR_WINDOW_CHANGE and held & 0x20,
+                 f"{what}: STATUS 0x{status:08x}, WINDOW_STATUS 0x{held:03x}, expected ERROR 9 and window 1 held")
+    bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
+                 f"{what}: run ended {final}, expected program error with ERROR 9")
+    bench.expect(not irq_status & IRQ_FATAL, f"{what}: IRQ FATAL, {final}")
+    await bench.check_log(what)
+    await bench.finish(what)
+
+
+@cocotb.test()
+async def diag_other_window_removed_and_restored(dut):
+    """Diagnostic loop in window 0 while window 1 is removed and committed again, twice."""
+    bench = await bring_up(dut, 36, stall=0.0)
+    env = bench.env
+    env.ctrl.fixed_read = 30
+    env.ctrl.fixed_write = 30
+    what = "window 1 removed and restored beside a diagnostic loop"
+    handover = Handover(bench)
+    windows = [(1, 0, ROW_A, ROW_A), (1, 0, ROW_B, ROW_B), NO_WINDOW, NO_WINDOW]
+    cfg = await handover.setup(windows, [element(0, ops="w0,r0"), end()], mode=MODE_DIAG, attach=False)
+    cfg.diag_repeats = 3000
+    bench.attach(cfg, [element(0, ops="w0,r0"), end()])
+    handover.probe(ROW_B)
+    await start(bench)
+    await bench.wait_state((STATE_RUNNING,))
+    await ClockCycles(dut.clk, 200)
+
+    held_reads = 0
+    spans = []
+    for gap in (0, 1):
+        await bench.poll_window(lambda value: not value & (WS_DRAIN | WS_PENDING | WS_HELD), 4000)
+        await bench.window(1, 0)
+        removal = await bench.commit_traced(6, gap)
+        removed_at = bench.last_commit_cycle
+        held_reads += sum(1 for _, value in removal if value & 0x20)
+        await ClockCycles(dut.clk, 20)
+        await bench.window(1, 1, 0, ROW_B, ROW_B)
+        restore = await bench.commit_traced(6, 0)
+        restored_at = bench.last_commit_cycle
+        spans.append((removed_at, restored_at))
+        log.info(f"{what}: removal reads " + " ".join(f"{edge}:0x{value:03x}" for edge, value in removal)
+                 + ", restore reads " + " ".join(f"{edge}:0x{value:03x}" for edge, value in restore))
+        bench.expect(removal[-1][1] & 0xF == 0x1 and not removal[-1][1] & WS_PENDING,
+                     f"{what}: removal not active, WINDOW_STATUS 0x{removal[-1][1]:03x}")
+        bench.expect(restore[-1][1] & 0xF == 0x3 and not restore[-1][1] & WS_PENDING,
+                     f"{what}: restore not active, WINDOW_STATUS 0x{restore[-1][1]:03x}")
+        bench.expect(all(edge <= 4 for edge, value in removal if value & 0x20),
+                     f"{what}: window 1 held past the first cycles: {removal}")
+        bench.expect(all(edge <= 3 for edge, value in removal + restore if value & WS_PENDING),
+                     f"{what}: set pending past the cycle after its commit")
+        await ClockCycles(dut.clk, 200)
+        status = await bench.status()
+        bench.expect(state_of(status) == STATE_RUNNING, f"{what}: loop stopped, STATUS 0x{status:08x}")
+    bench.expect(held_reads == 1, f"{what}: window 1 seen held in {held_reads} reads over two removals read on "
+                 f"opposite edges, a hold of exactly one cycle shows in one")
+    await handover.stop_probes()
+    await bench.write(CTRL, ABORT)
+    final = await env.wait_final(RUN_LIMIT)
+    bench.expect(final.state == STATE_ABORTED, f"{what}: ABORT ended {final}")
+
+    # Row B probes, granted from their acceptance to their controller valid or answer. Window 1 is none
+    # from the third cycle after a removal's commit to the second after the restore's, with a cycle of
+    # tolerance at each end.
+    passed = 0
+    for checker in bench.mission.ports.values():
+        for request in checker.completed:
+            if bench.map.decode(request.addr).row != ROW_B:
+                continue
+            part = request.parts[0]
+            if part is axi_checkers.REFUSED:
+                for removed_at, restored_at in spans:
+                    if request.cycle >= removed_at + 4 and request.done_cycle <= restored_at:
+                        bench.expect(False, f"{what}: read of row B taken at {request.cycle} and refused at "
+                                     f"{request.done_cycle}, window 1 removed from cycle {removed_at} to {restored_at}")
+            elif part is not None:
+                passed += 1
+                inside = any(part.valid_cycle >= removed_at + 2 and request.cycle <= restored_at + 2
+                             for removed_at, restored_at in spans)
+                bench.expect(inside, f"{what}: read of row B taken at {request.cycle} forwarded at cycle "
+                             f"{part.valid_cycle}, outside the removals {spans}")
+    bench.expect(passed >= 2, f"{what}: only {passed} reads of row B forwarded during the removals")
+    await bench.check_log(what)
+    await bench.finish(what)
