@@ -408,6 +408,50 @@ top_window_diag_read_only       The read-only diagnostic loop also moves window 
                                 stay pending
 ==============================  ==================================================
 
+The tests in the table below turn the counterexamples of the window
+hand-over model (``model/ow_window.m``) into runs of ``ow_top``. Each was
+found with one rule of the model removed, so each test keeps that rule. Row A
+is row 200 and row B row 201 of rank 0. Window 1 covers row A alone, the
+element writes one address of it, SHARE is 255, and four probes on both ports
+read row A one access at a time. The probes are judged against the last BIST
+response as in top_window_change_slow_b.
+
+==============================  ==================================================
+Test                            Stimulus and checks
+==============================  ==================================================
+top_window_abort_op_presented   The controller's AW ready is held low. Once the
+                                BIST AW is seen at the controller port, ABORT is
+                                written and window 1 removed. Window 1 must read
+                                held while AW is held, the write must be granted
+                                with no fatal stop, and the run must end aborted
+top_window_remove_op_presented  The same without ABORT, with the commit written
+                                as soon as the AW is seen. The run must stop with
+                                ERROR 9 (STATE stopping) and end in program error
+top_window_remove_op_waiting    The same with the AW held for eight cycles
+                                before the commit
+top_window_soft_reset_held      The B of the write is held, window 1 removed
+                                (ERROR 9) and SOFT_RESET written. SRST_BUSY and
+                                the hold of window 1 must read set until the B
+                                returns and clear after it, and STRAY_COUNT must
+                                not change
+top_window_fenced_start_held    Window 0 covers row B. A write element over row A
+                                is followed by one over row B. The B of the first
+                                write is held and window 1 removed 40 cycles
+                                later. No write to row B may precede that B, and
+                                the run must stop with ERROR 9 and window 1 held
+top_window_diag_other_window    MODE diagnostic, a loop of one write and one read
+                                of row A in window 0, R and B after 30 cycles.
+                                Window 1 over row B is removed and restored 20
+                                cycles later, twice, each commit read back on the
+                                pins as in top_window_released_one_by_one. Every
+                                set must be active by the last read, the hold must
+                                show in exactly one read over the two removals,
+                                the loop keeps running, and the probes of row B
+                                must be refused while window 1 is valid or held
+                                and forwarded while it is removed, with a cycle of
+                                tolerance at each end
+==============================  ==================================================
+
 6 Not covered
 =============
 
