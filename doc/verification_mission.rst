@@ -309,10 +309,10 @@ offline run, weights (4,1)     9          not judged
 =============================
 
 The tests of ``dv/lists/top-online.tests`` (module ``test_top_online``) are
-listed in the table below. Every share case caps the controller at 32 open
-reads and 32 open writes, as a controller's command queue does, because an
-unbounded queue lets every ID reach its outstanding limit, and a head held
-there does not wait for the bucket.
+listed in the table below. The share cases cap the controller at 32 open
+reads and 32 open writes, as a controller's command queue does. The two
+slow-return cases leave the queue unbounded, so that every mission ID reaches
+its outstanding limit, and check that a head held there waits for the bucket.
 
 ==============================  ==================================================
 Test                            Stimulus and checks
@@ -451,6 +451,28 @@ top_window_diag_other_window    MODE diagnostic, a loop of one write and one rea
                                 and forwarded while it is removed, with a cycle of
                                 tolerance at each end
 ==============================  ==================================================
+
+The figures measured by these tests with seed 1 on the lines of
+``dv/lists/top-online.tests``, which ``make test`` runs, are listed in the
+table below.
+
+======================================  ======================  ==============
+Measurement                             Figure                  Target
+======================================  ======================  ==============
+Diagnostic write-only loop rate         0.987 bursts a cycle    at least 0.9
+Diagnostic read-only loop rate          0.998 bursts a cycle    at least 0.9
+BIST share, slow return, BIST reads     12.14% to 12.75%        11.5% to 13.5%
+BIST share, slow return, BIST writes    12.44% to 12.56%        11.5% to 13.5%
+======================================  ======================  ==============
+
+Five window tests fail on the present RTL. In top_window_change_slow_b and
+top_window_fenced_start_held a probe taken one cycle after the last BIST
+response is refused, and in top_window_remove_op_waiting probes taken two
+and three cycles after it. In top_window_remove_op_presented,
+top_window_remove_op_waiting and top_window_soft_reset_held STATUS shows
+STATE 8 with ERROR 0 while the only write of the run waits for its
+response, so the removal of its window gives no ERROR 9 and the run ends
+done.
 
 6 Not covered
 =============
