@@ -68,7 +68,7 @@ Checker                  Checks
 
 ``ApbWatch`` is in ``dv/tests/test_top_regs.py`` with the register tests,
 the firewall scoreboard and its APB monitor are in ``dv/models/scoreboards.py``
-with a self-check of nine worked cases (``python3 dv/models/scoreboards.py``),
+with a self-check of ten worked cases (``python3 dv/models/scoreboards.py``),
 and the other checkers are in ``dv/models/axi_checkers.py``. The mission
 tests are in ``dv/tests/test_top_mission.py`` and the reset tests in
 ``dv/tests/test_top_reset.py``.
@@ -309,10 +309,10 @@ offline run, weights (4,1)     9          not judged
 =============================
 
 The tests of ``dv/lists/top-online.tests`` (module ``test_top_online``) are
-listed in the table below. Every share case caps the controller at 32 open
-reads and 32 open writes, as a controller's command queue does, because an
-unbounded queue lets every ID reach its outstanding limit, and a head held
-there does not wait for the bucket.
+listed in the table below. The share cases cap the controller at 32 open
+reads and 32 open writes, as a controller's command queue does. The two
+slow-return cases leave the queue unbounded, so that every mission ID reaches
+its outstanding limit, and check that a head held there waits for the bucket.
 
 ==============================  ==================================================
 Test                            Stimulus and checks
@@ -350,7 +350,129 @@ top_online_commit_mid_burst     A commit over the rows of a 16-beat and a 256-be
                                 those are forwarded and the rest refused, one B
                                 with DECERR, OKAY then DECERR R beats with
                                 ``rlast`` on the last only
+top_online_share_slow_reads     As the share cases, with no controller queue limit,
+                                R and B after 550 to 650 cycles, one ID a feeder
+                                and bursts of 16 and 256 beats, so mission heads
+                                wait at their ID limit while R and W have idle
+                                cycles. The BIST loops a read-only element, which
+                                its 128 read trackers keep supplied at this latency
+top_online_share_slow_writes    The same with a write-only element and mission
+                                reads only, because 64 open BIST writes at this
+                                latency cannot take 1/8 of a busy W channel
+top_online_diag_full_rate       MODE diagnostic, SHARE 255, no mission traffic,
+                                streaming controller. A write-only and then a
+                                read-only element over 4,096 steps (two rows of
+                                every bank and column) each loop until ABORT. The
+                                rate is the number of accepted AW (or AR) of the
+                                BIST in the 4,096 cycles that start 256 cycles
+                                after its first accepted request, and must be at
+                                least 0.9. The window holds one fence of the
+                                write loop. Every address of the range must hold
+                                the written data, and the read loop must end with
+                                no fail and READ_COUNT equal to the BIST reads
+                                returned
 ==============================  ==================================================
+
+The window tests of ``dv/lists/top-window.tests`` (module ``test_top_window``)
+that check the release of held windows are listed in the table below.
+
+==============================  ==================================================
+Test                            Stimulus and checks
+==============================  ==================================================
+top_window_released_one_by_one  A diagnostic read-write loop in window 0 while
+                                window 1, not in use, is moved twice. Each commit
+                                is written with no drain in progress and followed
+                                by WINDOW_STATUS reads on the pins every two
+                                cycles, the first commit's reads on even edges
+                                from it and the second's on odd ones. The set must
+                                be active, pending must show only in the cycle
+                                after the commit, and window 1 must show held in
+                                exactly one read over both commits (one cycle, as
+                                the reads of the two commits fall on opposite
+                                edges), with one cycle of tolerance for the read
+                                path. Mission writes and reads of window 1's old
+                                rows must then pass with their data, the loop
+                                keeps running, and window 0 refuses its rows
+                                before, during and after
+top_window_change_slow_b        An online March C- in window 0 with B after 500
+                                to 700 cycles. Window 0 is shrunk with BIST
+                                writes open while both ports probe an old row
+                                one access at a time. The run must stop with
+                                ERROR 9. A probe forwarded at or before the last
+                                BIST response, or refused after being taken
+                                later than it, is an error, and at least three
+                                probes must fall on each side
+top_window_diag_read_only       The read-only diagnostic loop also moves window 1,
+                                which is not in use, twice. Its old rows must
+                                pass during the loop and the second move must not
+                                stay pending
+==============================  ==================================================
+
+The tests in the table below turn the counterexamples of the window
+hand-over model (``model/ow_window.m``) into runs of ``ow_top``. Each was
+found with one rule of the model removed, so each test keeps that rule. Row A
+is row 200 and row B row 201 of rank 0. Window 1 covers row A alone, the
+element writes one address of it, SHARE is 255, and four probes on both ports
+read row A one access at a time. The probes are judged against the last BIST
+response as in top_window_change_slow_b.
+
+==============================  ==================================================
+Test                            Stimulus and checks
+==============================  ==================================================
+top_window_abort_op_presented   The controller's AW ready is held low. Once the
+                                BIST AW is seen at the controller port, ABORT is
+                                written and window 1 removed. Window 1 must read
+                                held while AW is held, the write must be granted
+                                with no fatal stop, and the run must end aborted
+top_window_remove_op_presented  The same without ABORT, with the commit written
+                                as soon as the AW is seen. The run must stop with
+                                ERROR 9 (STATE stopping) and end in program error
+top_window_remove_op_waiting    The same with the AW held for eight cycles
+                                before the commit
+top_window_soft_reset_held      The B of the write is held, window 1 removed
+                                (ERROR 9) and SOFT_RESET written. SRST_BUSY and
+                                the hold of window 1 must read set until the B
+                                returns and clear after it, and STRAY_COUNT must
+                                not change
+top_window_fenced_start_held    Window 0 covers row B. A write element over row A
+                                is followed by one over row B. The B of the first
+                                write is held and window 1 removed 40 cycles
+                                later. No write to row B may precede that B, and
+                                the run must stop with ERROR 9 and window 1 held
+top_window_diag_other_window    MODE diagnostic, a loop of one write and one read
+                                of row A in window 0, R and B after 30 cycles.
+                                Window 1 over row B is removed and restored 20
+                                cycles later, twice, each commit read back on the
+                                pins as in top_window_released_one_by_one. Every
+                                set must be active by the last read, the hold must
+                                show in exactly one read over the two removals,
+                                the loop keeps running, and the probes of row B
+                                must be refused while window 1 is valid or held
+                                and forwarded while it is removed, with a cycle of
+                                tolerance at each end
+==============================  ==================================================
+
+The figures measured by these tests with seed 1 on the lines of
+``dv/lists/top-online.tests``, which ``make test`` runs, are listed in the
+table below.
+
+======================================  ======================  ==============
+Measurement                             Figure                  Target
+======================================  ======================  ==============
+Diagnostic write-only loop rate         0.987 bursts a cycle    at least 0.9
+Diagnostic read-only loop rate          0.998 bursts a cycle    at least 0.9
+BIST share, slow return, BIST reads     12.14% to 12.75%        11.5% to 13.5%
+BIST share, slow return, BIST writes    12.44% to 12.56%        11.5% to 13.5%
+======================================  ======================  ==============
+
+Five window tests fail on the present RTL. In top_window_change_slow_b and
+top_window_fenced_start_held a probe taken one cycle after the last BIST
+response is refused, and in top_window_remove_op_waiting probes taken two
+and three cycles after it. In top_window_remove_op_presented,
+top_window_remove_op_waiting and top_window_soft_reset_held STATUS shows
+STATE 8 with ERROR 0 while the only write of the run waits for its
+response, so the removal of its window gives no ERROR 9 and the run ends
+done.
 
 6 Not covered
 =============
@@ -364,3 +486,7 @@ The following are not checked by these tests.
   but not judged.
 - Wait states of failure map reads under a log write.
 - Exclusive accesses (``awlock`` and ``arlock`` set).
+- The cycle of a held window's release, which the ports show only within
+  bounds. A mission fragment is granted between its acceptance at the port and
+  its valid at the controller, and WINDOW_STATUS can be read only every second
+  cycle.

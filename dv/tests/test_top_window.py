@@ -7,7 +7,7 @@ import random
 import re
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiBurstType
 
 import axi_checkers
@@ -124,6 +124,7 @@ class Bench:
         self.env.ctrl.on_w.append(self.requests.on_w)
         self.mission.forward.listeners.append(self._forward)
         self.problems = []
+        self.last_commit_cycle = None
 
     # Controller observers
     def _on_aw(self, beat):
@@ -190,6 +191,69 @@ class Bench:
             if predicate(value):
                 return value
         raise AssertionError(f"{what} not reached in {limit} cycles, WINDOW_STATUS 0x{value:03x}")
+
+    async def poll_window(self, predicate, limit):
+        """WINDOW_STATUS polled until the predicate holds or the limit passes. Returns the last value."""
+        value = await self.read(WINDOW_STATUS)
+        for _ in range(limit // 4):
+            if predicate(value):
+                break
+            value = await self.read(WINDOW_STATUS)
+        return value
+
+    async def commit_traced(self, reads, gap=0):
+        """WINDOW_COMMIT, then WINDOW_STATUS read back to back on the pins.
+
+        Returns (edge, value) for each read, where edge counts the clock edges
+        from the one that completes the commit write to the one that completes
+        the read. The first read completes at edge gap + 2 and every read two
+        edges after the one before.
+        """
+        dut = self.dut
+        await self.env.apb.wait()
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.apb_psel.value = 1
+        dut.apb_paddr.value = WINDOW_COMMIT
+        dut.apb_pwdata.value = 1
+        dut.apb_pwrite.value = 1
+        dut.apb_pstrb.value = 0xF
+        dut.apb_penable.value = 0
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        await FallingEdge(dut.clk)
+        assert int(dut.apb_pready.value) == 1 and int(dut.apb_pslverr.value) == 0, \
+            "WINDOW_COMMIT with a wait state or PSLVERR"
+        await RisingEdge(dut.clk)
+        edge = 0
+        trace = []
+        await FallingEdge(dut.clk)
+        self.last_commit_cycle = self.cycle
+        if gap:
+            dut.apb_psel.value = 0
+            dut.apb_penable.value = 0
+            for _ in range(gap):
+                await RisingEdge(dut.clk)
+                edge += 1
+                await FallingEdge(dut.clk)
+        for _ in range(reads):
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            dut.apb_pwrite.value = 0
+            dut.apb_paddr.value = WINDOW_STATUS
+            await RisingEdge(dut.clk)
+            edge += 1
+            dut.apb_penable.value = 1
+            await FallingEdge(dut.clk)
+            assert int(dut.apb_pready.value) == 1, "WINDOW_STATUS read with a wait state"
+            value = int(dut.apb_prdata.value)
+            await RisingEdge(dut.clk)
+            edge += 1
+            trace.append((edge, value))
+            await FallingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        return trace
 
     async def wait_active(self, limit=20_000):
         return await self.wait_window(lambda value: not value & WS_PENDING, limit, "commit")
@@ -455,6 +519,115 @@ async def window_change_move(dut):
 @cocotb.test()
 async def window_change_remove(dut):
     await window_change_case(dut, "remove", 3)
+
+
+# =============================================================================
+# Window change with slow B: refusals end with the last BIST response
+# =============================================================================
+SLOW_B        = (500, 700)
+SLOW_OLD_ROW  = 112
+SLOW_NEW      = (1, 0, 100, 107)
+
+
+async def prober(bench, prefix, kind, row, offset, axi_id, flag):
+    """One single-beat access at a time to one address until the flag drops."""
+    while flag["running"]:
+        await bench.probe(prefix, kind, 0, row, axi_id=axi_id, limit=6000, offset=offset)
+        await ClockCycles(bench.dut.clk, 3)
+
+
+@cocotb.test()
+async def window_change_slow_b(dut):
+    """Window 0 shrunk with BIST writes in flight and B taking 500 to 700 cycles."""
+    bench = await bring_up(dut, 22, stall=0.0)
+    env = bench.env
+    env.ctrl.read_latency = (4, 30)
+    env.ctrl.write_latency = SLOW_B
+    windows = [OLD_WINDOW, (0, 0, 0, 0), (0, 0, 0, 0), (0, 0, 0, 0)]
+    await setup_online(bench, windows, 100, 115, looped_march(40))
+    requests = []
+    bench.mission.forward.listeners.append(
+        lambda event, *items: requests.append(items[1]) if event == "bist" else None)
+    await start(bench)
+    await bench.wait_state((STATE_RUNNING,))
+    await bench.until(lambda: bench.bist_writes_open >= 4, 60_000, "BIST writes in flight")
+
+    # Old row 112 probed from both ports across the commit, the hold and the release
+    flag = {"running": True}
+    probes = (("tm_axi", "read"), ("cpu_axi", "write"), ("cpu_axi", "read"), ("tm_axi", "write"), ("tm_axi", "read"))
+    tasks = [cocotb.start_soon(prober(bench, prefix, kind, SLOW_OLD_ROW, number, 10 + number, flag))
+             for number, (prefix, kind) in enumerate(probes)]
+    await ClockCycles(dut.clk, 40)
+    open_writes = bench.bist_writes_open
+    await bench.window(0, *SLOW_NEW)
+    await bench.commit()
+    commit_cycle = bench.cycle
+    await ClockCycles(dut.clk, 4)
+    status = await bench.status()
+    bench.expect(error_of(status) == ERROR_WINDOW_CHANGE and state_of(status) in (STATE_STOPPING, STATE_PROG_ERROR),
+                 f"STATUS 0x{status:08x} after the commit, expected stopping or program error with ERROR 9")
+
+    await ClockCycles(dut.clk, 100)
+    during = await bench.read(WINDOW_STATUS)
+    during_open = bench.bist_writes_open
+    final = await env.wait_final(RUN_LIMIT)
+    await bench.until(lambda: bench.bist_open() == 0, 20_000, "every BIST response")
+    await ClockCycles(dut.clk, 400)
+    flag["running"] = False
+    for task in tasks:
+        await task
+    last_response = max(request.done_cycle for request in requests)
+    released = await bench.read(WINDOW_STATUS)
+
+    # A fragment granted while an op of the window remains is refused, and one granted after the last
+    # response passes. The grant lies from the port's acceptance to the controller's valid.
+    early_refused, late_passed, wrong = 0, 0, []
+    for checker in bench.mission.ports.values():
+        for request in checker.completed:
+            phys = bench.map.decode(request.addr)
+            if phys.row != SLOW_OLD_ROW or request.cycle <= commit_cycle + 2:
+                continue
+            part = request.parts[0]
+            if part is axi_checkers.REFUSED:
+                if request.cycle > last_response:
+                    wrong.append(f"{request.port} {request.kind} taken at cycle {request.cycle} refused after the "
+                                 f"last BIST response at cycle {last_response}")
+                else:
+                    early_refused += 1
+            elif part is not None:
+                if part.valid_cycle <= last_response:
+                    wrong.append(f"{request.port} {request.kind} forwarded at cycle {part.valid_cycle} while BIST "
+                                 f"responses were open until cycle {last_response}")
+                else:
+                    late_passed += 1
+                    bench.expect(set(request.resp) == {OKAY}, f"forwarded probe answered {request.resp}")
+    refused_last = max((request.cycle for checker in bench.mission.ports.values() for request in checker.completed
+                        if bench.map.decode(request.addr).row == SLOW_OLD_ROW
+                        and request.parts[0] is axi_checkers.REFUSED), default=None)
+    passed_first = min((request.parts[0].valid_cycle for checker in bench.mission.ports.values()
+                        for request in checker.completed
+                        if bench.map.decode(request.addr).row == SLOW_OLD_ROW and request.cycle > commit_cycle
+                        and request.parts[0] not in (None, axi_checkers.REFUSED)), default=None)
+    log.info(f"slow B: {open_writes} BIST writes open at the commit (cycle {commit_cycle}), last BIST response at "
+             f"cycle {last_response}, old-row probes refused before it {early_refused}, forwarded after it "
+             f"{late_passed}, last refused taken at {refused_last}, first forwarded at the controller at "
+             f"{passed_first}, {final}, WINDOW_STATUS 0x{released:03x}")
+    for text in wrong[:6]:
+        bench.expect(False, text)
+    bench.expect(early_refused >= 3 and late_passed >= 3,
+                 f"too few probes on one side: {early_refused} refused before the last response, "
+                 f"{late_passed} forwarded after it")
+    bench.expect(last_response - commit_cycle >= 200, f"last BIST response {last_response - commit_cycle} cycles "
+                 f"after the commit, too soon to see the hold")
+    bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
+                 f"run ended {final}, expected program error with ERROR 9")
+    bench.expect(not during_open or during & 0x10, f"old window 0 not held with {during_open} BIST writes open, "
+                 f"WINDOW_STATUS 0x{during:03x}")
+    bench.expect(released & 0xF1 == 0x1, f"WINDOW_STATUS 0x{released:03x} after the last response")
+    resp = await bench.probe("tm_axi", "read", 0, 104)
+    bench.expect(resp == DECERR, f"read of row 104 in the new window answered {resp}")
+    await bench.check_log("slow B")
+    await bench.finish("window change with slow B")
 
 
 # =============================================================================
@@ -1141,6 +1314,87 @@ async def midrun_drain_state(dut):
 
 
 # =============================================================================
+# Windows released one by one beside a diagnostic loop
+# =============================================================================
+WINDOW1_MOVES = (((1, 0, 400, 409), 305, 0), ((1, 0, 500, 509), 405, 1))
+TRACE_READS   = 10
+
+
+@cocotb.test()
+async def windows_released_one_by_one(dut):
+    """Window 1 moved twice while a diagnostic loop runs in window 0."""
+    bench = await bring_up(dut, 21, stall=0.1)
+    env = bench.env
+    windows = [(1, 0, 100, 115), (1, 0, 300, 309), (0, 0, 0, 0), (0, 0, 0, 0)]
+    program = [element(0, fast=FAST_ROW, ops="r0,w1,r1,w0"), end()]
+    cfg = bench.online_config(100, 101, windows, mode=MODE_DIAG, columns=3)
+    cfg.diag = 0
+    cfg.diag_repeats = 3000
+    await env.configure(cfg)
+    await env.load_program(program)
+    await bench.windows(windows)
+    await bench.commit()
+    await bench.wait_quiet()
+    await bench.write(SHARE, SHARE_FAST)
+    bench.attach(cfg, program)
+    background(bench, bursts=80, workers=2, gap=4)
+    await start(bench)
+    await bench.wait_state((STATE_RUNNING,))
+
+    held_reads = 0
+    notes = []
+    for new_window, old_row, gap in WINDOW1_MOVES:
+        label = f"window 1 to rows {new_window[2]} to {new_window[3]}"
+        resp = await bench.probe("cpu_axi", "read", 0, 105, limit=600)
+        bench.expect(resp == DECERR, f"{label}: read of window 0 row 105 answered {resp}")
+        resp = await bench.probe("tm_axi", "read", 0, old_row, limit=600)
+        bench.expect(resp == DECERR, f"{label}: read of row {old_row} answered {resp} before the change")
+
+        # No drain left from the last change, so the set is active in the second cycle after its commit
+        value = await bench.poll_window(lambda v: not v & (WS_DRAIN | WS_PENDING), 20_000)
+        bench.expect(not value & (WS_DRAIN | WS_PENDING), f"{label}: drain or set pending before the commit, "
+                     f"WINDOW_STATUS 0x{value:03x}")
+        await bench.window(1, *new_window)
+        trace = await bench.commit_traced(TRACE_READS, gap)
+        held = [edge for edge, value in trace if value & 0x20]
+        pending = [edge for edge, value in trace if value & WS_PENDING]
+        held_reads += len(held)
+        notes.append(f"{label}: " + " ".join(f"{edge}:0x{value:03x}" for edge, value in trace))
+        last = trace[-1][1]
+        bench.expect(last & 0xF == 0x3 and not last & WS_PENDING,
+                     f"{label}: set not active {trace[-1][0]} edges after its commit, WINDOW_STATUS 0x{last:03x}")
+        bench.expect(all(edge <= 4 for edge in held) and len(held) <= 1,
+                     f"{label}: window 1 held in the reads at edges {held}, expected for one cycle only")
+        bench.expect(all(edge <= 3 for edge in pending),
+                     f"{label}: set pending in the reads at edges {pending}, expected in the cycle after the commit")
+
+        # Old rows open again, with the loop still running
+        value = await bench.poll_window(lambda v: not v & 0x20, 2000)
+        bench.expect(not value & 0x20, f"{label}: window 1 still held 2,000 cycles after the commit, "
+                     f"WINDOW_STATUS 0x{value:03x}")
+        for prefix, kind in (("tm_axi", "write"), ("cpu_axi", "read"), ("cpu_axi", "write"), ("tm_axi", "read")):
+            resp = await bench.probe(prefix, kind, 0, old_row, limit=2000)
+            bench.expect(resp == OKAY, f"{label}: {prefix} {kind} of old row {old_row} answered {resp} after the "
+                         f"release, expected OKAY")
+        status = await bench.status()
+        bench.expect(state_of(status) == STATE_RUNNING, f"{label}: STATUS 0x{status:08x}, the loop stopped")
+
+    bench.expect(held_reads == 1, f"window 1 seen held in {held_reads} reads over two commits read on opposite "
+                 f"edges, a hold of exactly one cycle shows in one")
+    await bench.write(CTRL, ABORT)
+    final = await env.wait_final(RUN_LIMIT)
+    bench.expect(final.state == STATE_ABORTED, f"ABORT ended {final}")
+    quiet = await bench.wait_quiet()
+    for row, want in ((105, DECERR), (305, OKAY), (405, OKAY), (505, DECERR)):
+        resp = await bench.probe("tm_axi", "read", 0, row)
+        bench.expect(resp == want, f"read of row {row} after the loop answered {resp}, expected {want}")
+    log.info("released one by one: WINDOW_STATUS reads (edge:value) " + "; ".join(notes)
+             + f"; after ABORT 0x{quiet:03x}, {final}")
+    await bench.check_log("windows released one by one")
+    await bench.finish("windows released one by one")
+
+
+# =============================================================================
 # Diagnostic loops
 # =============================================================================
 async def diagnostic_case(dut, seed, ops, faults, what, move_unused=False):
@@ -1181,21 +1435,21 @@ async def diagnostic_case(dut, seed, ops, faults, what, move_unused=False):
 
     notes = []
     if move_unused:
-        # Window 1 is not in use, but its old version is held while the loop runs
+        # Window 1 is not in use, so its old version is held for one cycle only while the loop runs
         await bench.window(1, 1, 0, 400, 409)
         await bench.commit()
         await ClockCycles(dut.clk, 8)
         held = await bench.read(WINDOW_STATUS)
+        resp = await bench.probe("tm_axi", "read", 0, 305, limit=400)
         await bench.window(1, 1, 0, 500, 509)
         await bench.commit()
-        await ClockCycles(dut.clk, 8)
-        pending = await bench.read(WINDOW_STATUS)
-        resp = await bench.probe("tm_axi", "read", 0, 305, limit=400)
-        notes.append(f"after moving window 1: 0x{held:03x}, after moving it again: 0x{pending:03x}, read of "
+        active = await bench.poll_window(lambda value: not value & WS_PENDING, 2000)
+        notes.append(f"after moving window 1: 0x{held:03x}, after moving it again: 0x{active:03x}, read of "
                      f"row 305 {resp}")
-        bench.expect(held & 0x20 and resp == DECERR,
-                     f"old window 1 not held during the loop: WINDOW_STATUS 0x{held:03x}, row 305 read {resp}")
-        bench.expect(pending & WS_PENDING, f"second move of window 1 not pending: 0x{pending:03x}")
+        bench.expect(not held & 0x20 and resp == OKAY,
+                     f"old window 1 held during the loop although not in use: WINDOW_STATUS 0x{held:03x}, row 305 "
+                     f"read {resp}")
+        bench.expect(not active & WS_PENDING, f"second move of window 1 still pending: 0x{active:03x}")
 
     await bench.until(lambda: len(bench.bist.r_cycles) >= 6 * reads_per_repeat, 200_000, "six repeats")
     status = await bench.status()
@@ -1241,3 +1495,340 @@ async def diag_read_only_two_reads(dut):
 async def diag_read_write_loop(dut):
     faults = [Transition(Cell(0, 0, 0, 101, 3, 12), True), StuckAt(Cell(0, 0, 0, 100, 30, 70), 0)]
     await diagnostic_case(dut, 20, "r0,w1,r1,w0", faults, "diagnostic read-write loop")
+
+
+# =============================================================================
+# Window hand-over cases from the protocol model
+# =============================================================================
+ROW_A = 200
+ROW_B = 201
+NO_WINDOW = (0, 0, 0, 0)
+HANDOVER_PROBES = 4
+
+
+class Handover:
+    """Single-address elements, mission reads of row A on both ports, and the BIST requests seen."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.requests = []
+        self.flag = {"running": False}
+        self.tasks = []
+        self.commit_cycle = None
+        bench.mission.forward.listeners.append(
+            lambda event, *items: self.requests.append(items) if event == "bist" else None)
+
+    async def setup(self, windows, program, mode=MODE_ONLINE, second_range=None, attach=True):
+        bench = self.bench
+        cfg = bench.online_config(ROW_A, ROW_A, windows, mode=mode, columns=0)
+        if second_range is not None:
+            cfg.ranges[1] = Range(Phys(0, 0, 0, second_range, 0), Phys(0, 0, 0, second_range, 0))
+        await bench.env.configure(cfg)
+        await bench.env.load_program(program)
+        await bench.windows(windows)
+        await bench.commit()
+        await bench.wait_quiet()
+        await bench.write(SHARE, 255)
+        if attach:
+            bench.attach(cfg, program)
+        return cfg
+
+    def probe(self, row=ROW_A):
+        self.flag["running"] = True
+        for number in range(HANDOVER_PROBES):
+            prefix = ("tm_axi", "cpu_axi")[number % 2]
+            self.tasks.append(cocotb.start_soon(prober(self.bench, prefix, "read", row, 8 + number, 4 + number,
+                                                       self.flag)))
+
+    async def stop_probes(self):
+        self.flag["running"] = False
+        for task in self.tasks:
+            await task
+        self.tasks = []
+
+    async def commit_now(self):
+        await self.bench.commit_traced(1)
+        self.commit_cycle = self.bench.last_commit_cycle
+
+    def bist_seen(self, kind, row):
+        return [request for channel, request in self.requests
+                if channel == ("aw" if kind == "write" else "ar") and self.bench.map.decode(request.addr).row == row]
+
+    def last_response(self):
+        return max((request.done_cycle for _, request in self.requests), default=-1)
+
+    def judge(self, what, last_response, row=ROW_A):
+        """Row probes taken after the commit: refused up to the last BIST response, forwarded after it."""
+        bench = self.bench
+        refused, forwarded = 0, 0
+        for checker in bench.mission.ports.values():
+            for request in checker.completed:
+                if bench.map.decode(request.addr).row != row or request.cycle <= self.commit_cycle + 2:
+                    continue
+                part = request.parts[0]
+                if part is axi_checkers.REFUSED:
+                    refused += 1
+                    bench.expect(request.cycle <= last_response, f"{what}: {request.port} read of row {row} taken at "
+                                 f"cycle {request.cycle} refused after the last BIST response at {last_response}")
+                elif part is not None:
+                    forwarded += 1
+                    bench.expect(part.valid_cycle > last_response, f"{what}: {request.port} read of row {row} "
+                                 f"forwarded at cycle {part.valid_cycle}, BIST response open until {last_response}")
+        bench.expect(refused >= 3 and forwarded >= 3, f"{what}: {refused} probes refused and {forwarded} "
+                     f"forwarded after the commit, too few on one side")
+        return refused, forwarded
+
+
+async def wait_bist_aw(bench, limit=4000):
+    await bench.until(lambda: sample(bench.dut.ddr_axi_awvalid) == 1
+                      and split_downstream_id(sample(bench.dut.ddr_axi_awid))[0] == 0, limit,
+                      "BIST AW at the controller port")
+
+
+async def handover_presented(dut, seed, what, abort=False, settle=0):
+    """An element's only write presented at the controller with AW held, then its window removed."""
+    bench = await bring_up(dut, seed, stall=0.0)
+    env = bench.env
+    env.ctrl.write_latency = (40, 60)
+    handover = Handover(bench)
+    windows = [NO_WINDOW, (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
+    await handover.setup(windows, [element(0, ops="w0"), end()])
+    handover.probe()
+    env.ctrl.hold_on["aw"] = True
+    await start(bench)
+    await wait_bist_aw(bench)
+    if settle:
+        await ClockCycles(dut.clk, settle)
+    if abort:
+        await bench.write(CTRL, ABORT)
+    await bench.window(1, 0)
+    await handover.commit_now()
+    await ClockCycles(dut.clk, 6)
+    status = await bench.status()
+    held = await bench.read(WINDOW_STATUS)
+    await ClockCycles(dut.clk, 50)
+    held_late = await bench.read(WINDOW_STATUS)
+    env.ctrl.hold_on["aw"] = False
+    final = await env.wait_final(RUN_LIMIT)
+    await bench.until(lambda: bench.bist_open() == 0, 4000, "the BIST write's B")
+    await ClockCycles(dut.clk, 100)
+    await handover.stop_probes()
+    released = await bench.read(WINDOW_STATUS)
+    irq_status = await bench.read(IRQ_STATUS)
+    writes = handover.bist_seen("write", ROW_A)
+    last_response = handover.last_response()
+    refused, forwarded = handover.judge(what, last_response)
+    log.info(f"{what}: STATUS 0x{status:08x} after the commit, WINDOW_STATUS 0x{held:03x}, 0x{held_late:03x} "
+             f"with AW held, 0x{released:03x} after the B, {len(writes)} BIST writes to row A, last BIST response "
+             f"at cycle {last_response}, commit at {handover.commit_cycle}, probes refused {refused}, forwarded "
+             f"{forwarded}, {final}")
+    if abort:
+        bench.expect(final.state == STATE_ABORTED, f"{what}: run ended {final}, expected aborted")
+    else:
+        bench.expect(error_of(status) == ERROR_WINDOW_CHANGE and state_of(status) == STATE_STOPPING,
+                     f"{what}: STATUS 0x{status:08x} after the commit, expected stopping with ERROR 9")
+        bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
+                     f"{what}: run ended {final}, expected program error with ERROR 9")
+    bench.expect(not irq_status & IRQ_FATAL and final.error != ERROR_OUTSIDE, f"{what}: fatal stop, {final}")
+    bench.expect(held & 0x20 and held_late & 0x20, f"{what}: window 1 not held with the write's AW held, "
+                 f"WINDOW_STATUS 0x{held:03x} and 0x{held_late:03x}")
+    bench.expect(len(writes) == 1 and writes[0].done_cycle > 0, f"{what}: {len(writes)} BIST writes to row A answered")
+    bench.expect(released & 0xFF == 0, f"{what}: WINDOW_STATUS 0x{released:03x} after the B")
+    await bench.check_log(what)
+    await bench.finish(what)
+
+
+@cocotb.test()
+async def abort_with_op_presented(dut):
+    """ABORT with the only write held at the controller's AW, then its window removed: held until the B."""
+    await handover_presented(dut, 31, "abort with the write presented", abort=True)
+
+
+@cocotb.test()
+async def remove_with_op_presented(dut):
+    """The window of a write removed as soon as its AW is presented: ERROR 9, held until the B."""
+    await handover_presented(dut, 32, "removal with the write presented")
+
+
+@cocotb.test()
+async def remove_with_op_waiting(dut):
+    """The same with the AW held for eight cycles before the commit."""
+    await handover_presented(dut, 33, "removal with the write waiting", settle=8)
+
+
+@cocotb.test()
+async def soft_reset_with_window_held(dut):
+    """Window of a write with its B held removed, then a soft reset: held as long as SRST_BUSY."""
+    bench = await bring_up(dut, 34, stall=0.0)
+    env = bench.env
+    what = "soft reset with window 1 held"
+    handover = Handover(bench)
+    windows = [NO_WINDOW, (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
+    await handover.setup(windows, [element(0, ops="w0"), end()], attach=False)
+    stray = await bench.read(STRAY_COUNT)
+    handover.probe()
+    env.ctrl.hold_on["b"] = True
+    await start(bench)
+    await bench.until(lambda: bench.bist_writes_open >= 1, 4000, "BIST write at the controller")
+    await ClockCycles(dut.clk, 10)
+    await bench.window(1, 0)
+    await handover.commit_now()
+    await ClockCycles(dut.clk, 4)
+    stopped = await bench.status()
+    await bench.write(CTRL, SOFT_RESET)
+    trace = []
+
+    async def sample_both():
+        cycle = bench.cycle
+        status = await bench.status()
+        trace.append((cycle, status, await bench.read(WINDOW_STATUS)))
+
+    for _ in range(12):
+        await sample_both()
+    env.ctrl.hold_on["b"] = False
+    await bench.until(lambda: bench.bist_open() == 0, 4000, "the BIST write's B")
+    b_cycle = handover.last_response()
+    for _ in range(12):
+        await sample_both()
+    await ClockCycles(dut.clk, 100)
+    await handover.stop_probes()
+    after = await bench.read(STRAY_COUNT)
+    refused, forwarded = handover.judge(what, b_cycle)
+    log.info(f"{what}: STATUS 0x{stopped:08x} before the soft reset, B at cycle {b_cycle}, (cycle, STATUS, "
+             f"WINDOW_STATUS) " + " ".join(f"({cycle}, 0x{status:08x}, 0x{window:03x})"
+                                           for cycle, status, window in trace)
+             + f", probes refused {refused}, forwarded {forwarded}")
+    bench.expect(error_of(stopped) == ERROR_WINDOW_CHANGE, f"{what}: STATUS 0x{stopped:08x} after the commit, "
+                 f"expected ERROR 9")
+    for cycle, status, window in trace:
+        if cycle < b_cycle:
+            bench.expect(status & SRST_BUSY and window & 0x20, f"{what}: cycle {cycle} before the B: STATUS "
+                         f"0x{status:08x}, WINDOW_STATUS 0x{window:03x}, expected SRST_BUSY and window 1 held")
+        elif cycle > b_cycle + 8:
+            bench.expect(not status & SRST_BUSY and not window & 0x20, f"{what}: cycle {cycle} after the B: STATUS "
+                         f"0x{status:08x}, WINDOW_STATUS 0x{window:03x}, expected neither SRST_BUSY nor a hold")
+    bench.expect(after == stray, f"{what}: STRAY_COUNT {stray} before and {after} after the soft reset")
+    await bench.finish(what)
+
+
+@cocotb.test()
+async def fenced_start_with_window_held(dut):
+    """Write to row A in window 1 with its B held, a fenced element over row B next, then window 1 removed."""
+    bench = await bring_up(dut, 35, stall=0.0)
+    env = bench.env
+    what = "fenced start with window 1 held"
+    handover = Handover(bench)
+    windows = [(1, 0, ROW_B, ROW_B), (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
+    await handover.setup(windows, [element(0, ops="w0"), element(1, ops="w0"), end()], second_range=ROW_B)
+    handover.probe()
+    env.ctrl.hold_on["b"] = True
+    await start(bench)
+    await bench.until(lambda: bench.bist_writes_open >= 1, 4000, "BIST write at the controller")
+    await ClockCycles(dut.clk, 40)
+    early_b = handover.bist_seen("write", ROW_B)
+    await bench.window(1, 0)
+    await handover.commit_now()
+    await ClockCycles(dut.clk, 4)
+    status = await bench.status()
+    held = await bench.read(WINDOW_STATUS)
+    await ClockCycles(dut.clk, 40)
+    env.ctrl.hold_on["b"] = False
+    final = await env.wait_final(RUN_LIMIT)
+    await bench.until(lambda: bench.bist_open() == 0, 4000, "the BIST write's B")
+    await ClockCycles(dut.clk, 100)
+    await handover.stop_probes()
+    irq_status = await bench.read(IRQ_STATUS)
+    writes_a = handover.bist_seen("write", ROW_A)
+    writes_b = handover.bist_seen("write", ROW_B)
+    last_response = max(request.done_cycle for request in writes_a) if writes_a else -1
+    refused, forwarded = handover.judge(what, last_response)
+    log.info(f"{what}: STATUS 0x{status:08x}, WINDOW_STATUS 0x{held:03x} after the commit, writes to row A "
+             f"{len(writes_a)} answered at {last_response}, to row B {[r.cycle for r in writes_b]}, probes refused "
+             f"{refused}, forwarded {forwarded}, {final}")
+    bench.expect(not early_b, f"{what}: write to row B at cycle {early_b[0].cycle if early_b else 0} before the "
+                 f"B of the write to row A")
+    bench.expect(all(request.cycle > last_response for request in writes_b),
+                 f"{what}: write to row B before the B of the write to row A at cycle {last_response}")
+    bench.expect(error_of(status) == ERROR_WINDOW_CHANGE and held & 0x20,
+                 f"{what}: STATUS 0x{status:08x}, WINDOW_STATUS 0x{held:03x}, expected ERROR 9 and window 1 held")
+    bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
+                 f"{what}: run ended {final}, expected program error with ERROR 9")
+    bench.expect(not irq_status & IRQ_FATAL, f"{what}: IRQ FATAL, {final}")
+    await bench.check_log(what)
+    await bench.finish(what)
+
+
+@cocotb.test()
+async def diag_other_window_removed_and_restored(dut):
+    """Diagnostic loop in window 0 while window 1 is removed and committed again, twice."""
+    bench = await bring_up(dut, 36, stall=0.0)
+    env = bench.env
+    env.ctrl.fixed_read = 30
+    env.ctrl.fixed_write = 30
+    what = "window 1 removed and restored beside a diagnostic loop"
+    handover = Handover(bench)
+    windows = [(1, 0, ROW_A, ROW_A), (1, 0, ROW_B, ROW_B), NO_WINDOW, NO_WINDOW]
+    cfg = await handover.setup(windows, [element(0, ops="w0,r0"), end()], mode=MODE_DIAG, attach=False)
+    cfg.diag_repeats = 3000
+    bench.attach(cfg, [element(0, ops="w0,r0"), end()])
+    handover.probe(ROW_B)
+    await start(bench)
+    await bench.wait_state((STATE_RUNNING,))
+    await ClockCycles(dut.clk, 200)
+
+    held_reads = 0
+    spans = []
+    for gap in (0, 1):
+        await bench.poll_window(lambda value: not value & (WS_DRAIN | WS_PENDING | WS_HELD), 4000)
+        await bench.window(1, 0)
+        removal = await bench.commit_traced(6, gap)
+        removed_at = bench.last_commit_cycle
+        held_reads += sum(1 for _, value in removal if value & 0x20)
+        await ClockCycles(dut.clk, 20)
+        await bench.window(1, 1, 0, ROW_B, ROW_B)
+        restore = await bench.commit_traced(6, 0)
+        restored_at = bench.last_commit_cycle
+        spans.append((removed_at, restored_at))
+        log.info(f"{what}: removal reads " + " ".join(f"{edge}:0x{value:03x}" for edge, value in removal)
+                 + ", restore reads " + " ".join(f"{edge}:0x{value:03x}" for edge, value in restore))
+        bench.expect(removal[-1][1] & 0xF == 0x1 and not removal[-1][1] & WS_PENDING,
+                     f"{what}: removal not active, WINDOW_STATUS 0x{removal[-1][1]:03x}")
+        bench.expect(restore[-1][1] & 0xF == 0x3 and not restore[-1][1] & WS_PENDING,
+                     f"{what}: restore not active, WINDOW_STATUS 0x{restore[-1][1]:03x}")
+        bench.expect(all(edge <= 4 for edge, value in removal if value & 0x20),
+                     f"{what}: window 1 held past the first cycles: {removal}")
+        bench.expect(all(edge <= 3 for edge, value in removal + restore if value & WS_PENDING),
+                     f"{what}: set pending past the cycle after its commit")
+        await ClockCycles(dut.clk, 200)
+        status = await bench.status()
+        bench.expect(state_of(status) == STATE_RUNNING, f"{what}: loop stopped, STATUS 0x{status:08x}")
+    bench.expect(held_reads == 1, f"{what}: window 1 seen held in {held_reads} reads over two removals read on "
+                 f"opposite edges, a hold of exactly one cycle shows in one")
+    await handover.stop_probes()
+    await bench.write(CTRL, ABORT)
+    final = await env.wait_final(RUN_LIMIT)
+    bench.expect(final.state == STATE_ABORTED, f"{what}: ABORT ended {final}")
+
+    # Row B probes, granted from their acceptance to their controller valid or answer. Window 1 is none
+    # from the third cycle after a removal's commit to the second after the restore's, with a cycle of
+    # tolerance at each end.
+    passed = 0
+    for checker in bench.mission.ports.values():
+        for request in checker.completed:
+            if bench.map.decode(request.addr).row != ROW_B:
+                continue
+            part = request.parts[0]
+            if part is axi_checkers.REFUSED:
+                for removed_at, restored_at in spans:
+                    if request.cycle >= removed_at + 4 and request.done_cycle <= restored_at:
+                        bench.expect(False, f"{what}: read of row B taken at {request.cycle} and refused at "
+                                     f"{request.done_cycle}, window 1 removed from cycle {removed_at} to {restored_at}")
+            elif part is not None:
+                passed += 1
+                inside = any(part.valid_cycle >= removed_at + 2 and request.cycle <= restored_at + 2
+                             for removed_at, restored_at in spans)
+                bench.expect(inside, f"{what}: read of row B taken at {request.cycle} forwarded at cycle "
+                             f"{part.valid_cycle}, outside the removals {spans}")
+    bench.expect(passed >= 2, f"{what}: only {passed} reads of row B forwarded during the removals")
+    await bench.check_log(what)
+    await bench.finish(what)
