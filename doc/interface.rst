@@ -462,8 +462,8 @@ follows the START write already shows BUSY, and STATE shows waiting or running
 from the second cycle after the write. In offline mode STATE is
 1 until no mission transaction is outstanding and then 2. In online and
 diagnostic mode STATE is 1 while a window drain is in progress (section 7.5)
-and then 2. The run ends at END
-once every op has its response and every compare is logged, with STATE done.
+and then 2. At END, STATE becomes stopping (8) until every op has its
+response and every compare is logged, and then done.
 
 ABORT stops new steps and drops ops not yet issued. An op whose request is
 already presented to the arbiters counts as issued, so in online and
@@ -542,15 +542,19 @@ same clock edge as the new set.
    has left the engine with its response returned. A window stays in use
    after the run has ended (done, aborted, stopped or fatal) until every op
    of the run has its response. After a soft reset every held window stays
-   held until STATUS.SRST_BUSY clears. Each window is released on its own,
-   in the first cycle in which no op of it remains, so a changed window that
-   is not in use is held for exactly one cycle. A held window refuses
+   held until STATUS.SRST_BUSY clears. Each window is released on its own.
+   A changed window that is not in use is held for exactly one cycle. A
+   window whose ops are still owed responses is released within eight
+   cycles of the cycle in which the last of those responses is taken from
+   the controller, or in which the window stops being in use, whichever is
+   later. A held window refuses
    mission requests and admits BIST requests like an active window.
    WINDOW_STATUS[7:4] shows the held windows.
 3. **Window change.** A window is in use from the start of an element or
    hammer whose range lies in it until the next fenced pass boundary, ABORT
    or the end of the run. If a window in use changes while STATE is running
-   or waiting in online or diagnostic mode, the run stops as after a program error (section 6.5) with
+   or waiting in online or diagnostic mode (not while it is stopping or
+   aborting), the run stops as after a program error (section 6.5) with
    ERROR 9 WINDOW_CHANGE and ERROR_INDEX the running instruction. Its ops
    already issued complete inside the held old window.
 
