@@ -75,6 +75,12 @@ ifeq ($(UNIT),ow_addr)
 export CORE_UTILIZATION    = 25
 endif
 
+# ow_issue at 45% left 317 spacing violations on M4 among the port wires at
+# the middle of its left edge, so its core is filled less for a longer edge.
+ifeq ($(UNIT),ow_issue)
+export CORE_UTILIZATION    = 35
+endif
+
 # Macro floorplan of ow_fmap
 # The macros of ow_fmap are placed by hand in columns with their pins facing
 # open rows, and the rows keep 5 um from every macro edge as a channel for
