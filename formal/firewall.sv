@@ -18,6 +18,7 @@ module formal_firewall
     input logic                              run_start,
     input logic                              run_active,
     input logic                              engine_idle,
+    input logic  [WINDOWS-1:0]               windows_busy,
     input logic                              soft_reset,
 
     // Window set and its commit pulse
@@ -160,6 +161,7 @@ module formal_firewall
   assign run.fmap_busy        = 1'b0;
   assign run.halt             = 1'b0;
   assign run.engine_idle      = engine_idle;
+  assign run.windows_busy     = windows_busy;
   assign ctl.soft_reset       = soft_reset;
 
   // Map decode with a fixed map: rank from bits [30:29], row from [28:12]
@@ -341,10 +343,16 @@ module formal_firewall
   logic    [WINDOWS-1:0] draining_q;
   logic    [WINDOWS-1:0] draining;
   logic                  added_q;
-  logic                  release_hold;
+  logic    [WINDOWS-1:0] release_hold;
+  logic                  bist_idle;
+  logic                  reset_quiet;
   logic                  offline;
 
-  assign release_hold = !ctl.bist_outstanding && engine_idle;
+  // A held slot is released once its window is no longer busy outside a
+  // soft reset, or once the whole BIST is idle
+  assign bist_idle    = !ctl.bist_outstanding && engine_idle;
+  assign reset_quiet  = !soft_reset && !ctl.soft_reset_busy;
+  assign release_hold = ({WINDOWS{reset_quiet}} & ~windows_busy) | {WINDOWS{bist_idle}};
   assign draining     = ctl.drain_busy ? draining_q : '0;
   assign offline      = mode == MODE_OFFLINE;
 
@@ -368,7 +376,7 @@ module formal_firewall
       end else if (commit && changed[w]) begin
         held_q[w]         <= 1'b1;
         held_windows_q[w] <= windows_q[w];
-      end else if (release_hold) begin
+      end else if (release_hold[w]) begin
         held_q[w] <= 1'b0;
       end
     end
