@@ -525,8 +525,8 @@ module formal_firewall
       // Holds, drain and the BIST test that releases a hold
       a_held : assert (ctl.windows_closed == held_q);
       a_drain_start : assert (!added_q || ctl.drain_busy);
-      a_draining : assert (u_share.u_win.draining == draining);
-      a_activated : assert (u_share.u_win.activated == commit_q);
+      a_draining : assert (u_share.u_online.u_win.draining == draining);
+      a_activated : assert (u_share.u_online.u_win.activated == commit_q);
       a_presented : assert (!(bist_ar_valid || bist_aw_valid) || ctl.bist_outstanding);
 
       // Bucket level and the tokens of the grants
@@ -538,7 +538,7 @@ module formal_firewall
   for (genvar w = 0; w < WINDOWS; w++) begin : g_held_check
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
-        a_held_window : assert (!held_q[w] || (u_share.u_win.held_windows[w] == held_windows_q[w]));
+        a_held_window : assert (!held_q[w] || (u_share.u_online.u_win.held_windows[w] == held_windows_q[w]));
       end
     end
   end
@@ -586,7 +586,7 @@ module formal_firewall
     if (started && rst_n) begin
       a_drain_owed : assert ((watch_owed == '0) || ctl.drain_busy);
       a_drain_count :
-      assert (u_share.u_win.drain_count[watch_write][watch_port][watch_id] == watch_owed);
+      assert (u_share.u_online.u_win.drain_count[watch_write][watch_port][watch_id] == watch_owed);
       a_watch_open :
       assert ((watch_write ? u_share.aw_outstanding[watch_port][watch_id]
           : u_share.ar_outstanding[watch_port][watch_id]) == watch_open);
