@@ -516,11 +516,11 @@ module formal_firewall
       assert (!u_share.u_aw.u_out_stage.skid_valid
           || ((aw_skid.addr == aw_tag_skid.addr) && !aw_tag_skid.bad));
 
-      // BIST set at the grant
+      // BIST set at the grant, with the address the grant sends on
       a_bist_ar_inside :
-      assert (offline || !(bist_ar_valid && bist.ar_ready) || in_bist_set(bist_ar_addr));
+      assert (offline || !u_share.bist_ar_grant || in_bist_set(u_share.u_ar.grant_req.addr));
       a_bist_aw_inside :
-      assert (offline || !(bist_aw_valid && bist.aw_ready) || in_bist_set(bist_aw_addr));
+      assert (offline || !u_share.bist_aw_grant || in_bist_set(u_share.u_aw.grant_req.addr));
 
       // Holds, drain and the BIST test that releases a hold
       a_held : assert (ctl.windows_closed == held_q);
