@@ -27,8 +27,8 @@ GATES         = $(PNR)/gates
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test elab coverage formal model synth mutants clean \
-        pnr pnr-source gates
+.PHONY: ci lint lint-verilator lint-slang test elab coverage formal formal-online model synth \
+        mutants clean pnr pnr-source gates
 
 ci: lint test elab coverage formal mutants
 
@@ -79,33 +79,44 @@ mutants:
 # -----------------------------------------------------------------------------
 
 # The proofs run side by side. Each sby call fails on anything but PASS, and
-# the target fails if any one does. A run still going after FORMAL_TIMEOUT
-# seconds is stopped and fails. The 16- and 32-ID tracker tasks are left out,
-# because tracker_watch proves the free list at its full sizes, and so are the
-# bounded route_merge tasks, which its unbounded tasks cover
-# (formal/README.rst).
-FORMAL_RUNS    := tracker:ids4,ids8 tracker_watch:read,write wait_arb: wait: route: \
-                  route_merge:read_state,read_inside,read_order,write_state,write_inside,write_order \
-                  firewall: bucket:prove,pdr
-FORMAL_TIMEOUT := 900
+# the target fails if any one does. A run still going after its time limit is
+# stopped and fails. The 16- and 32-ID tracker tasks are left out, because
+# tracker_watch proves the free list at its full sizes, and so are the
+# bounded route_merge tasks, which its unbounded tasks cover. The wait bound
+# with windows and BIST grants takes longer than the rest together, so it has
+# a target of its own outside ci (formal/README.rst).
+FORMAL_RUNS           := tracker:ids4,ids8 tracker_watch:read,write wait_arb: wait: route: \
+                         route_merge:read_state,read_inside,read_order,write_state,write_inside,write_order \
+                         firewall: bucket:prove,pdr
+FORMAL_TIMEOUT        := 900
+FORMAL_ONLINE_RUNS    := wait_online:bmc3,cover
+FORMAL_ONLINE_TIMEOUT := 3600
+
+# $(call formal_runs,runs,timeout,folder)
+define formal_runs
+rm -rf $(BUILD)/$(3)
+mkdir -p $(BUILD)/$(3)
+status=0; \
+for run in $(1); do \
+  name=$${run%%:*}; tasks=$${run#*:}; \
+  (cd formal && timeout $(2) sby -f --prefix ../$(BUILD)/$(3)/$$name \
+    $$name.sby $${tasks//,/ } > ../$(BUILD)/$(3)/$$name.log 2>&1; \
+    echo $$? > ../$(BUILD)/$(3)/$$name.rc) & \
+done; \
+wait; \
+for run in $(1); do \
+  name=$${run%%:*}; code=$$(cat $(BUILD)/$(3)/$$name.rc 2>/dev/null || echo missing); \
+  echo "formal $$name: exit $$code"; \
+  if [ "$$code" != 0 ]; then status=1; fi; \
+done; \
+exit $$status
+endef
 
 formal:
-	rm -rf $(BUILD)/formal
-	mkdir -p $(BUILD)/formal
-	status=0; \
-	for run in $(FORMAL_RUNS); do \
-	  name=$${run%%:*}; tasks=$${run#*:}; \
-	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix ../$(BUILD)/formal/$$name \
-	    $$name.sby $${tasks//,/ } > ../$(BUILD)/formal/$$name.log 2>&1; \
-	    echo $$? > ../$(BUILD)/formal/$$name.rc) & \
-	done; \
-	wait; \
-	for run in $(FORMAL_RUNS); do \
-	  name=$${run%%:*}; code=$$(cat $(BUILD)/formal/$$name.rc 2>/dev/null || echo missing); \
-	  echo "formal $$name: exit $$code"; \
-	  if [ "$$code" != 0 ]; then status=1; fi; \
-	done; \
-	exit $$status
+	$(call formal_runs,$(FORMAL_RUNS),$(FORMAL_TIMEOUT),formal)
+
+formal-online:
+	$(call formal_runs,$(FORMAL_ONLINE_RUNS),$(FORMAL_ONLINE_TIMEOUT),formal-online)
 
 # -----------------------------------------------------------------------------
 # Protocol models
