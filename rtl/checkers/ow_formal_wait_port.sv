@@ -13,9 +13,13 @@ module ow_formal_wait_port
     input logic [PORTS-1:0]      port_arvalid,
     input logic [PORTS-1:0]      port_arready,
     input logic [PORTS-1:0][7:0] port_arlen,
+    input logic [PORTS-1:0][1:0] port_arburst,
+    input logic [PORTS-1:0]      port_arlock,
     input logic [PORTS-1:0]      port_awvalid,
     input logic [PORTS-1:0]      port_awready,
     input logic [PORTS-1:0][7:0] port_awlen,
+    input logic [PORTS-1:0][1:0] port_awburst,
+    input logic [PORTS-1:0]      port_awlock,
     input logic [PORTS-1:0]      port_wvalid,
     input logic [PORTS-1:0]      port_wready,
 
@@ -59,10 +63,12 @@ module ow_formal_wait_port
   // ==========================================================================
   // Each channel of a port keeps the beat counts of its accepted bursts in
   // order. A grant takes a fragment of at most two beats from the oldest
-  // burst, which stays pending until its last beat is granted.
+  // INCR burst with lock clear, or the whole of any other burst. The burst
+  // stays pending until its last beat is granted.
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic [CHANNELS-1:0]               accept;
     logic [CHANNELS-1:0][ BEATS_W-1:0] accept_beats;
+    logic [CHANNELS-1:0]               accept_split;
     logic [CHANNELS-1:0]               grant;
     logic [CHANNELS-1:0][         7:0] grant_len;
     logic [CHANNELS-1:0]               counted;
@@ -71,11 +77,16 @@ module ow_formal_wait_port
 
     assign accept       = {port_awvalid[p] && port_awready[p], port_arvalid[p] && port_arready[p]};
     assign accept_beats = {BEATS_W'(port_awlen[p]) + 1'b1, BEATS_W'(port_arlen[p]) + 1'b1};
+    assign accept_split = {
+      (port_awburst[p] == BURST_INCR) && !port_awlock[p],
+      (port_arburst[p] == BURST_INCR) && !port_arlock[p]
+    };
     assign grant        = {aw_grant[p], ar_grant[p]};
     assign grant_len    = {aw_grant_len[p], ar_grant_len[p]};
 
     for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
       logic [QUEUE_DEPTH-1:0][BEATS_W-1:0] beats;
+      logic [QUEUE_DEPTH-1:0]              split;
       logic [    BEATS_W-1:0]              granted;
       logic [                2:0]          pending;
       logic [    BEATS_W-1:0]              oldest_left;
@@ -84,13 +95,14 @@ module ow_formal_wait_port
       logic [                3:0]          wait_count;
 
       assign oldest_left = beats[0] - granted;
-      assign fragment_beats = (oldest_left > BEATS_W'(FRAGMENT_BEATS))
+      assign fragment_beats = (split[0] && (oldest_left > BEATS_W'(FRAGMENT_BEATS)))
           ? BEATS_W'(FRAGMENT_BEATS) : oldest_left;
       assign last_grant = grant[c] && (fragment_beats == oldest_left);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           beats   <= '0;
+          split   <= '0;
           pending <= '0;
           granted <= '0;
         end else begin
@@ -98,10 +110,12 @@ module ow_formal_wait_port
             for (int i = 0; i < QUEUE_DEPTH - 1; i++) begin
               beats[i] <= beats[i+1];
             end
+            split <= split >> 1;
             beats[QUEUE_DEPTH-1] <= '0;
             granted <= '0;
             if (accept[c] && (pending != '0)) begin
               beats[pending-1] <= accept_beats[c];
+              split[pending-1] <= accept_split[c];
             end
           end else begin
             if (grant[c]) begin
@@ -109,6 +123,7 @@ module ow_formal_wait_port
             end
             if (accept[c] && (pending < 3'(QUEUE_DEPTH))) begin
               beats[pending] <= accept_beats[c];
+              split[pending] <= accept_split[c];
             end
           end
           pending <= pending + 3'(accept[c]) - 3'(last_grant);
