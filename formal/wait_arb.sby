@@ -3,8 +3,10 @@
 # =============================================================================
 
 [tasks]
-read  pdr
-write pdr
+read        pdr
+write       pdr
+read_mixed  pdr
+write_mixed pdr
 
 [options]
 mode prove
@@ -13,8 +15,10 @@ mode prove
 abc pdr
 
 [script]
-read:  read_slang ow_pkg.sv ow_share_pkg.sv ow_eb.sv ow_share_arb.sv ow_share_req.sv wait_arb.sv --top formal_wait_arb -G WRITE=0
-write: read_slang ow_pkg.sv ow_share_pkg.sv ow_eb.sv ow_share_arb.sv ow_share_req.sv wait_arb.sv --top formal_wait_arb -G WRITE=1
+read:        read_slang ow_pkg.sv ow_share_pkg.sv ow_eb.sv ow_share_arb.sv ow_share_req.sv wait_arb.sv --top formal_wait_arb -G WRITE=0
+write:       read_slang ow_pkg.sv ow_share_pkg.sv ow_eb.sv ow_share_arb.sv ow_share_req.sv wait_arb.sv --top formal_wait_arb -G WRITE=1
+read_mixed:  read_slang ow_pkg.sv ow_share_pkg.sv ow_eb.sv ow_share_arb.sv ow_share_req.sv wait_arb.sv --top formal_wait_arb -G WRITE=0 -G MIXED=1
+write_mixed: read_slang ow_pkg.sv ow_share_pkg.sv ow_eb.sv ow_share_arb.sv ow_share_req.sv wait_arb.sv --top formal_wait_arb -G WRITE=1 -G MIXED=1
 prep -top formal_wait_arb
 
 [files]

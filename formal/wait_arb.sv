@@ -6,7 +6,8 @@ module formal_wait_arb
   import ow_pkg::*;
   import ow_share_pkg::*;
 #(
-    parameter bit WRITE = 1'b1
+    parameter bit WRITE = 1'b1,
+    parameter bit MIXED = 1'b0
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -15,7 +16,7 @@ module formal_wait_arb
     input logic                           bist_allowed,
     input logic                           bist_data_room,
     input logic [PORTS-1:0]               mission_valid,
-    input logic                           refuse,
+    input logic [PORTS-1:0]               refuse,
     input logic [PORTS-1:0]               local_room,
     input logic [PORTS-1:0]               seq_room,
     input logic                           worder_room,
@@ -49,7 +50,7 @@ module formal_wait_arb
       .bist_room      (bist_room),
       .mission_valid  (mission_valid),
       .mission_head   ('0),
-      .mission_refuse ({PORTS{refuse}}),
+      .mission_refuse (refuse),
       .local_room     (local_room),
       .seq_room       (seq_room),
       .forward_room   (forward_room),
@@ -74,7 +75,7 @@ module formal_wait_arb
   // ==========================================================================
   logic                           started = 1'b0;
   logic [PORTS-1:0][WEIGHT_W-1:0] weight_q;
-  logic                           refuse_q;
+  logic [PORTS-1:0]               refuse_q;
   logic [PORTS-1:0]               waiting_q;
   logic [PORTS-1:0]               eligible_q;
 
@@ -84,7 +85,7 @@ module formal_wait_arb
     weight_q   <= weight;
     refuse_q   <= refuse;
     waiting_q  <= rst_n ? (mission_valid & ~grant) : '0;
-    eligible_q <= seq_room & (local_room | ~{PORTS{refuse}});
+    eligible_q <= seq_room & (local_room | ~refuse);
   end
 
   // ==========================================================================
@@ -93,8 +94,12 @@ module formal_wait_arb
   // The port stage holds its head until the grant. Only the port's own grants
   // use up its per-ID room and its local responder slots, so once the head is
   // eligible it stays so until granted. Weights and mode are register values
-  // that stay put while requests wait.
+  // that stay put while requests wait. Online, the firewall can refuse the
+  // head of one port and forward the other, which MIXED allows.
   always_comb begin
+    if (!MIXED) begin
+      assume (refuse[PORT_TM] == refuse[PORT_CPU]);
+    end
     if (!started) begin
       assume (!rst_n);
     end else begin
@@ -109,7 +114,7 @@ module formal_wait_arb
       if (started && rst_n && waiting_q[p]) begin
         assume (mission_valid[p]);
         if (eligible_q[p]) begin
-          assume (seq_room[p] && (local_room[p] || !refuse));
+          assume (seq_room[p] && (local_room[p] || !refuse[p]));
         end
       end
     end
@@ -124,7 +129,7 @@ module formal_wait_arb
     logic       counted;
     logic [3:0] wait_count;
 
-    assign counted = seq_room[p] && (refuse ? local_room[p] : (ddr_ready && forward_room));
+    assign counted = seq_room[p] && (refuse[p] ? local_room[p] : (ddr_ready && forward_room));
 
     always_ff @(posedge clk) begin
       if (!rst_n || !mission_valid[p] || grant[p]) begin
