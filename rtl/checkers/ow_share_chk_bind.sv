@@ -82,12 +82,15 @@ bind ow_share ow_share_chk u_share_chk (
     .bist_outstanding      (bist_outstanding),
     .bist_ar_valid         (bist.ar_valid),
     .bist_aw_valid         (bist.aw_valid),
-    .bist_decided          (bist_decided),
+    .stage_ar_valid        (stage_ar_valid),
+    .stage_aw_valid        (stage_aw_valid),
+    .stage_allowed         (stage_allowed),
     .lane_rank             (fwdec.rank),
     .lane_row              (fwdec.row),
     .ar_outstanding        (ar_outstanding),
     .aw_outstanding        (aw_outstanding),
     .bucket_level          (bucket_level),
     .ar_bist_eligible      (ar_bist_eligible),
-    .aw_bist_eligible      (aw_bist_eligible)
+    .aw_bist_eligible      (aw_bist_eligible),
+    .refill_held           (refill_held)
 );
