@@ -45,6 +45,7 @@ module ow_formal_wait_port
 
   localparam int unsigned WAIT_BOUND = 12;
   localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_SLOT_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned BEATS_W = 9;
   localparam int unsigned CHANNELS = 2;
 
@@ -92,12 +93,16 @@ module ow_formal_wait_port
       logic [    BEATS_W-1:0]              oldest_left;
       logic [    BEATS_W-1:0]              fragment_beats;
       logic                                last_grant;
+      logic                                push;
+      logic [   QUEUE_SLOT_W-1:0]          push_slot;
       logic [                3:0]          wait_count;
 
       assign oldest_left = beats[0] - granted;
       assign fragment_beats = (split[0] && (oldest_left > BEATS_W'(FRAGMENT_BEATS)))
           ? BEATS_W'(FRAGMENT_BEATS) : oldest_left;
       assign last_grant = grant[c] && (fragment_beats == oldest_left);
+      assign push = accept[c] && (last_grant ? (pending != '0) : (pending < 3'(QUEUE_DEPTH)));
+      assign push_slot = QUEUE_SLOT_W'(last_grant ? (pending - 1'b1) : pending);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -113,18 +118,12 @@ module ow_formal_wait_port
             split <= split >> 1;
             beats[QUEUE_DEPTH-1] <= '0;
             granted <= '0;
-            if (accept[c] && (pending != '0)) begin
-              beats[pending-1] <= accept_beats[c];
-              split[pending-1] <= accept_split[c];
-            end
-          end else begin
-            if (grant[c]) begin
-              granted <= granted + fragment_beats;
-            end
-            if (accept[c] && (pending < 3'(QUEUE_DEPTH))) begin
-              beats[pending] <= accept_beats[c];
-              split[pending] <= accept_split[c];
-            end
+          end else if (grant[c]) begin
+            granted <= granted + fragment_beats;
+          end
+          if (push) begin
+            beats[push_slot] <= accept_beats[c];
+            split[push_slot] <= accept_split[c];
           end
           pending <= pending + 3'(accept[c]) - 3'(last_grant);
         end
