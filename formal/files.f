@@ -19,6 +19,7 @@ ow_share_worder.sv
 ow_share_bist.sv
 ow_share_win.sv
 ow_share_bucket.sv
+ow_share_stage.sv
 ow_share_online.sv
 ow_share_status.sv
 ow_share.sv

@@ -36,6 +36,7 @@ files.f
 ../rtl/share/ow_share_bist.sv
 ../rtl/share/ow_share_win.sv
 ../rtl/share/ow_share_bucket.sv
+../rtl/share/ow_share_stage.sv
 ../rtl/share/ow_share_online.sv
 ../rtl/share/ow_share_status.sv
 ../rtl/share/ow_share.sv

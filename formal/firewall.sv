@@ -526,8 +526,10 @@ module formal_firewall
       a_held : assert (ctl.windows_closed == held_q);
       a_drain_start : assert (!added_q || ctl.drain_busy);
       a_draining : assert (u_share.u_online.u_win.draining == draining);
-      a_activated : assert (u_share.u_online.u_win.activated == commit_q);
       a_presented : assert (!(bist_ar_valid || bist_aw_valid) || ctl.bist_outstanding);
+      a_staged :
+      assert (!(u_share.u_online.stage_ar_valid || u_share.u_online.stage_aw_valid)
+          || ctl.bist_outstanding);
 
       // Bucket level and the tokens of the grants
       a_bucket_max : assert (u_share.bucket_level <= BUCKET_MAX);
@@ -538,8 +540,57 @@ module formal_firewall
   for (genvar w = 0; w < WINDOWS; w++) begin : g_held_check
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
-        a_held_window : assert (!held_q[w] || (u_share.u_online.u_win.held_windows[w] == held_windows_q[w]));
+        a_held_window : assert (u_share.u_online.u_win.held_windows[w] == held_windows_q[w]);
       end
+    end
+  end
+
+  // ==========================================================================
+  // BIST stage
+  // ==========================================================================
+  // Every hit that a stage entry keeps names a slot that holds the entry's
+  // address, an active window while it is valid or the window of a held
+  // slot. This makes a_bist_ar_inside and a_bist_aw_inside inductive.
+  typedef logic [2*WINDOWS-1:0] hits_t;
+
+  function automatic logic hits_sound(input hits_t hits, input logic [AXI_ADDR_W-1:0] addr);
+    logic sound;
+    sound = 1'b1;
+    for (int w = 0; w < WINDOWS; w++) begin
+      if (hits[w] && windows_q[w].valid && !window_hit(windows_q[w], addr)) begin
+        sound = 1'b0;
+      end
+      if (hits[WINDOWS+w] && !window_hit(held_windows_q[w], addr)) begin
+        sound = 1'b0;
+      end
+    end
+    return sound;
+  endfunction
+
+  bist_req_t   ar_stage_main;
+  bist_req_t   ar_stage_skid;
+  bist_write_t aw_stage_main;
+  bist_write_t aw_stage_skid;
+
+  assign ar_stage_main = u_share.u_online.u_ar_stage.u_buffer.main_data;
+  assign ar_stage_skid = u_share.u_online.u_ar_stage.u_buffer.skid_data;
+  assign aw_stage_main = u_share.u_online.u_aw_stage.u_buffer.main_data;
+  assign aw_stage_skid = u_share.u_online.u_aw_stage.u_buffer.skid_data;
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      a_ar_stage_main :
+      assert (!u_share.u_online.u_ar_stage.u_buffer.main_valid
+          || hits_sound(u_share.u_online.u_ar_stage.main_hits, ar_stage_main.addr));
+      a_ar_stage_skid :
+      assert (!u_share.u_online.u_ar_stage.u_buffer.skid_valid
+          || hits_sound(u_share.u_online.u_ar_stage.skid_hits, ar_stage_skid.addr));
+      a_aw_stage_main :
+      assert (!u_share.u_online.u_aw_stage.u_buffer.main_valid
+          || hits_sound(u_share.u_online.u_aw_stage.main_hits, aw_stage_main.req.addr));
+      a_aw_stage_skid :
+      assert (!u_share.u_online.u_aw_stage.u_buffer.skid_valid
+          || hits_sound(u_share.u_online.u_aw_stage.skid_hits, aw_stage_skid.req.addr));
     end
   end
 
