@@ -14,6 +14,7 @@ ow_share_req.sv
 ow_share_port.sv
 ow_share_track.sv
 ow_share_local.sv
+ow_share_resp.sv
 ow_share_route.sv
 ow_share_worder.sv
 ow_share_bist.sv

@@ -31,6 +31,7 @@ files.f
 ../rtl/share/ow_share_port.sv
 ../rtl/share/ow_share_track.sv
 ../rtl/share/ow_share_local.sv
+../rtl/share/ow_share_resp.sv
 ../rtl/share/ow_share_route.sv
 ../rtl/share/ow_share_worder.sv
 ../rtl/share/ow_share_bist.sv
