@@ -288,7 +288,8 @@ module formal_wait_online
   end
 
   // Addresses use two rows of each rank, which is enough for every hit and
-  // miss of a window. Bits below the row only place the fragments.
+  // miss of a window. Bits below the row are zero, because they only place
+  // the fragments.
   function automatic logic address_used(input logic [AXI_ADDR_W-1:0] addr);
     return (addr[AXI_ADDR_W-1:RANK_LSB+RANK_W] == '0)
         && (addr[RANK_LSB-1:ROW_LSB+ROWS_USED_W] == '0) && (addr[ROW_LSB-1:0] == '0);
