@@ -13,7 +13,7 @@ module formal_bucket
     input logic [SHARE_W-1:0] share,
     input logic               w_beat,
     input logic               r_beat,
-    input logic               mission_waits,
+    input logic               refill_held,
     input logic               ar_spend,
     input logic               aw_spend
 );
@@ -41,7 +41,7 @@ module formal_bucket
       .share        (share),
       .w_beat       (w_beat),
       .r_beat       (r_beat),
-      .mission_waits(mission_waits),
+      .refill_held  (refill_held),
       .ar_spend     (ar_spend),
       .aw_spend     (aw_spend),
       .one_token    (one_token),
@@ -81,7 +81,7 @@ module formal_bucket
 
   always_comb begin
     gain = MODEL_W'(share) * (MODEL_W'(w_beat) + MODEL_W'(r_beat));
-    if (!w_beat && !r_beat && !mission_waits) begin
+    if (!w_beat && !r_beat && !refill_held) begin
       gain = ONE;
     end
     next = model + gain - spend;
