@@ -304,8 +304,9 @@ module formal_route
   // ==========================================================================
   // BIST responses
   // ==========================================================================
-  // A BIST ID is open from its grant until its response reaches issue. IDs
-  // dropped by a soft reset stay open here, which only weakens the check.
+  // A BIST ID is open from its grant at the head of the BIST request stage
+  // until its response reaches issue. IDs dropped by a soft reset stay open
+  // here, which only weakens the check.
   logic [ READ_IDS-1:0] bist_read_open;
   logic [WRITE_IDS-1:0] bist_write_open;
 
@@ -318,14 +319,14 @@ module formal_route
       if (bist.r_valid && bist.r_last) begin
         bist_read_open[bist.r_id] <= 1'b0;
       end
-      if (bist.ar_valid && bist.ar_ready) begin
-        bist_read_open[bist.ar_id] <= 1'b1;
+      if (u_share.bist_ar_grant) begin
+        bist_read_open[u_share.stage_ar.id] <= 1'b1;
       end
       if (bist.b_valid) begin
         bist_write_open[bist.b_id[WRITE_ID_W-1:0]] <= 1'b0;
       end
-      if (bist.aw_valid && bist.aw_ready) begin
-        bist_write_open[bist.aw_id[WRITE_ID_W-1:0]] <= 1'b1;
+      if (u_share.bist_aw_grant) begin
+        bist_write_open[u_share.stage_aw.req.id[WRITE_ID_W-1:0]] <= 1'b1;
       end
     end
   end

@@ -25,11 +25,9 @@ module ow_formal_route
     input logic [PORTS-1:0][MISSION_ID_W-1:0] port_bid,
 
     // BIST port
-    input logic                 bist_ar_valid,
-    input logic                 bist_ar_ready,
+    input logic                 bist_ar_grant,
     input logic [BIST_ID_W-1:0] bist_ar_id,
-    input logic                 bist_aw_valid,
-    input logic                 bist_aw_ready,
+    input logic                 bist_aw_grant,
     input logic [BIST_ID_W-1:0] bist_aw_id,
     input logic                 bist_r_valid,
     input logic [BIST_ID_W-1:0] bist_r_id,
@@ -130,13 +128,13 @@ module ow_formal_route
       if (bist_r_valid && bist_r_last) begin
         bist_read_open[bist_r_id] <= 1'b0;
       end
-      if (bist_ar_valid && bist_ar_ready) begin
+      if (bist_ar_grant) begin
         bist_read_open[bist_ar_id] <= 1'b1;
       end
       if (bist_b_valid) begin
         bist_write_open[bist_b_id[WRITE_ID_W-1:0]] <= 1'b0;
       end
-      if (bist_aw_valid && bist_aw_ready && (bist_aw_id < BIST_ID_W'(WRITE_IDS))) begin
+      if (bist_aw_grant && (bist_aw_id < BIST_ID_W'(WRITE_IDS))) begin
         bist_write_open[bist_aw_id[WRITE_ID_W-1:0]] <= 1'b1;
       end
     end
