@@ -100,9 +100,9 @@ mkdir -p $(BUILD)/$(3)
 status=0; \
 for run in $(1); do \
   name=$${run%%:*}; tasks=$${run#*:}; \
-  (cd formal && timeout $(2) sby -f --prefix ../$(BUILD)/$(3)/$$name \
-    $$name.sby $${tasks//,/ } > ../$(BUILD)/$(3)/$$name.log 2>&1; \
-    echo $$? > ../$(BUILD)/$(3)/$$name.rc) & \
+  (cd formal && code=0 && timeout $(2) sby -f --prefix ../$(BUILD)/$(3)/$$name \
+    $$name.sby $${tasks//,/ } > ../$(BUILD)/$(3)/$$name.log 2>&1 || code=$$?; \
+    echo $$code > ../$(BUILD)/$(3)/$$name.rc) & \
 done; \
 wait; \
 for run in $(1); do \
