@@ -14,9 +14,13 @@ ow_share_req.sv
 ow_share_port.sv
 ow_share_track.sv
 ow_share_local.sv
+ow_share_resp.sv
 ow_share_route.sv
 ow_share_worder.sv
 ow_share_bist.sv
 ow_share_win.sv
 ow_share_bucket.sv
+ow_share_stage.sv
+ow_share_online.sv
+ow_share_status.sv
 ow_share.sv

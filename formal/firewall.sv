@@ -18,6 +18,7 @@ module formal_firewall
     input logic                              run_start,
     input logic                              run_active,
     input logic                              engine_idle,
+    input logic  [WINDOWS-1:0]               windows_busy,
     input logic                              soft_reset,
 
     // Window set and its commit pulse
@@ -160,6 +161,7 @@ module formal_firewall
   assign run.fmap_busy        = 1'b0;
   assign run.halt             = 1'b0;
   assign run.engine_idle      = engine_idle;
+  assign run.windows_busy     = windows_busy;
   assign ctl.soft_reset       = soft_reset;
 
   // Map decode with a fixed map: rank from bits [30:29], row from [28:12]
@@ -341,10 +343,16 @@ module formal_firewall
   logic    [WINDOWS-1:0] draining_q;
   logic    [WINDOWS-1:0] draining;
   logic                  added_q;
-  logic                  release_hold;
+  logic    [WINDOWS-1:0] release_hold;
+  logic                  bist_idle;
+  logic                  reset_quiet;
   logic                  offline;
 
-  assign release_hold = !ctl.bist_outstanding && engine_idle;
+  // A held slot is released once its window is no longer busy outside a
+  // soft reset, or once the whole BIST is idle
+  assign bist_idle    = !ctl.bist_outstanding && engine_idle;
+  assign reset_quiet  = !soft_reset && !ctl.soft_reset_busy;
+  assign release_hold = ({WINDOWS{reset_quiet}} & ~windows_busy) | {WINDOWS{bist_idle}};
   assign draining     = ctl.drain_busy ? draining_q : '0;
   assign offline      = mode == MODE_OFFLINE;
 
@@ -368,7 +376,7 @@ module formal_firewall
       end else if (commit && changed[w]) begin
         held_q[w]         <= 1'b1;
         held_windows_q[w] <= windows_q[w];
-      end else if (release_hold) begin
+      end else if (release_hold[w]) begin
         held_q[w] <= 1'b0;
       end
     end
@@ -508,18 +516,20 @@ module formal_firewall
       assert (!u_share.u_aw.u_out_stage.skid_valid
           || ((aw_skid.addr == aw_tag_skid.addr) && !aw_tag_skid.bad));
 
-      // BIST set at the grant
+      // BIST set at the grant, with the address the grant sends on
       a_bist_ar_inside :
-      assert (offline || !(bist_ar_valid && bist.ar_ready) || in_bist_set(bist_ar_addr));
+      assert (offline || !u_share.bist_ar_grant || in_bist_set(u_share.u_ar.grant_req.addr));
       a_bist_aw_inside :
-      assert (offline || !(bist_aw_valid && bist.aw_ready) || in_bist_set(bist_aw_addr));
+      assert (offline || !u_share.bist_aw_grant || in_bist_set(u_share.u_aw.grant_req.addr));
 
       // Holds, drain and the BIST test that releases a hold
       a_held : assert (ctl.windows_closed == held_q);
       a_drain_start : assert (!added_q || ctl.drain_busy);
-      a_draining : assert (u_share.u_win.draining == draining);
-      a_activated : assert (u_share.u_win.activated == commit_q);
+      a_draining : assert (u_share.u_online.u_win.draining == draining);
       a_presented : assert (!(bist_ar_valid || bist_aw_valid) || ctl.bist_outstanding);
+      a_staged :
+      assert (!(u_share.u_online.stage_ar_valid || u_share.u_online.stage_aw_valid)
+          || ctl.bist_outstanding);
 
       // Bucket level and the tokens of the grants
       a_bucket_max : assert (u_share.bucket_level <= BUCKET_MAX);
@@ -530,8 +540,57 @@ module formal_firewall
   for (genvar w = 0; w < WINDOWS; w++) begin : g_held_check
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
-        a_held_window : assert (!held_q[w] || (u_share.u_win.held_windows[w] == held_windows_q[w]));
+        a_held_window : assert (u_share.u_online.u_win.held_windows[w] == held_windows_q[w]);
       end
+    end
+  end
+
+  // ==========================================================================
+  // BIST stage
+  // ==========================================================================
+  // Every hit that a stage entry keeps names a slot that holds the entry's
+  // address, an active window while it is valid or the window of a held
+  // slot. This makes a_bist_ar_inside and a_bist_aw_inside inductive.
+  typedef logic [2*WINDOWS-1:0] hits_t;
+
+  function automatic logic hits_sound(input hits_t hits, input logic [AXI_ADDR_W-1:0] addr);
+    logic sound;
+    sound = 1'b1;
+    for (int w = 0; w < WINDOWS; w++) begin
+      if (hits[w] && windows_q[w].valid && !window_hit(windows_q[w], addr)) begin
+        sound = 1'b0;
+      end
+      if (hits[WINDOWS+w] && !window_hit(held_windows_q[w], addr)) begin
+        sound = 1'b0;
+      end
+    end
+    return sound;
+  endfunction
+
+  bist_req_t   ar_stage_main;
+  bist_req_t   ar_stage_skid;
+  bist_write_t aw_stage_main;
+  bist_write_t aw_stage_skid;
+
+  assign ar_stage_main = u_share.u_online.u_ar_stage.u_buffer.main_data;
+  assign ar_stage_skid = u_share.u_online.u_ar_stage.u_buffer.skid_data;
+  assign aw_stage_main = u_share.u_online.u_aw_stage.u_buffer.main_data;
+  assign aw_stage_skid = u_share.u_online.u_aw_stage.u_buffer.skid_data;
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      a_ar_stage_main :
+      assert (!u_share.u_online.u_ar_stage.u_buffer.main_valid
+          || hits_sound(u_share.u_online.u_ar_stage.main_hits, ar_stage_main.addr));
+      a_ar_stage_skid :
+      assert (!u_share.u_online.u_ar_stage.u_buffer.skid_valid
+          || hits_sound(u_share.u_online.u_ar_stage.skid_hits, ar_stage_skid.addr));
+      a_aw_stage_main :
+      assert (!u_share.u_online.u_aw_stage.u_buffer.main_valid
+          || hits_sound(u_share.u_online.u_aw_stage.main_hits, aw_stage_main.req.addr));
+      a_aw_stage_skid :
+      assert (!u_share.u_online.u_aw_stage.u_buffer.skid_valid
+          || hits_sound(u_share.u_online.u_aw_stage.skid_hits, aw_stage_skid.req.addr));
     end
   end
 
@@ -578,7 +637,7 @@ module formal_firewall
     if (started && rst_n) begin
       a_drain_owed : assert ((watch_owed == '0) || ctl.drain_busy);
       a_drain_count :
-      assert (u_share.u_win.drain_count[watch_write][watch_port][watch_id] == watch_owed);
+      assert (u_share.u_online.u_win.drain_count[watch_write][watch_port][watch_id] == watch_owed);
       a_watch_open :
       assert ((watch_write ? u_share.aw_outstanding[watch_port][watch_id]
           : u_share.ar_outstanding[watch_port][watch_id]) == watch_open);
