@@ -63,6 +63,7 @@ module ow_share_req
       .weight         (weight),
       .bist_request   (bist_request),
       .mission_request(mission_request),
+      .mission_forward(~mission_refuse),
       .bist_grant     (bist_grant),
       .mission_grant  (mission_grant),
       .last_bist      (last_bist)
