@@ -272,6 +272,30 @@ module formal_wait_online
     end
   end
 
+  // APB pace of window changes
+  // A set that differs from the one before needs a shadow write and a commit
+  // write, two APB transfers of at least two cycles each. At most two sets
+  // wait in ow_regs (pending and next pending), so the budget banks two sets
+  // at most. Without this limit a set could change the windows every second
+  // cycle, which no register write sequence can do.
+  localparam int unsigned APB_SET_COST = 4;
+  localparam int unsigned APB_BUDGET_MAX = 2 * APB_SET_COST;
+
+  logic [3:0] apb_budget;
+  logic [3:0] apb_spent;
+
+  assign apb_spent = (commit && ((changed | added) != '0)) ? 4'(APB_SET_COST) : 4'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_budget <= '0;
+    end else if (apb_budget - apb_spent + 4'd1 > 4'(APB_BUDGET_MAX)) begin
+      apb_budget <= 4'(APB_BUDGET_MAX);
+    end else begin
+      apb_budget <= apb_budget - apb_spent + 4'd1;
+    end
+  end
+
   always_comb begin
     assume (mode != mode_e'(2'd3));
     if (!started) begin
@@ -284,6 +308,9 @@ module formal_wait_online
     if (commit) begin
       assume (rst_n && !commit_q && !ctl.drain_busy);
       assume ((changed & ctl.windows_closed) == '0);
+    end
+    if (commit && ((changed | added) != '0)) begin
+      assume (apb_budget >= APB_SET_COST);
     end
   end
 
