@@ -109,9 +109,16 @@ Mission AW      as mission AR, with the first W beat of the burst in the port
 The arbiter grants one requester a channel a cycle. The mission ports share
 by weighted round robin. The port that owns the turn is granted while it
 asks, up to its weight in a row, and the turn then passes to the other port.
-A port that asks while the owner does not is granted and takes the turn. The
-BIST is granted when it asks, except directly after a BIST grant while a
-mission port asks. A grant to a refused request is its acceptance into the
+A port that asks while the owner does not is granted, but the turn stays
+with the owner and the grant does not count against its weight. The BIST is
+granted when it asks, except directly after a BIST grant while a mission
+port asks, and except while a forwarded mission head asks and no forwarding
+grant has followed the last BIST grant. A local grant takes no controller
+slot, so it does not end the BIST's turn for a forwarded head. Without these
+two rules a port whose heads are refused locally could win a new turn, and
+BIST grants alternating with its local grants could keep the controller
+stage full whenever the other port's forwarded head asks, so that head's
+wait had no bound (proof wait_arb, mixed tasks). A grant to a refused request is its acceptance into the
 local responder, and a grant to a forwarded request pushes it into a
 two-slot controller stage. The grant is computed from registered buffer
 heads and counts in one cycle. The firewall decision of a mission head is
