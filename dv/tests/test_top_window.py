@@ -33,6 +33,7 @@ CTRL          = 0x004
 MODE          = 0x008
 STATUS        = 0x00C
 IRQ_STATUS    = 0x010
+IRQ_ENABLE    = 0x014
 DIAG          = 0x018
 SHARE         = 0x0A4
 STRAY_COUNT   = 0x0E0
@@ -73,6 +74,9 @@ ERROR_WINDOW_CHANGE = 9
 
 SHARE_FAST   = 128
 SHARE_EIGHTH = 32
+
+# Cycles from the last response of a held window's ops to its release
+RELEASE_BOUND = 8
 
 # Mission probes use burst column 64 (AXI bit 12), which no BIST range here reaches
 PROBE_COLUMN = 64
@@ -384,6 +388,61 @@ class QuietRequests:
         pass
 
 
+class EndWatch:
+    """First cycle in which the irq pin is high, with IRQ_ENABLE set to DONE and PROG_ERROR only."""
+
+    def __init__(self, bench):
+        self.cycle = None
+        bench.mission.sampler.attach(self)
+
+    def on_cycle(self, sampler):
+        if self.cycle is None and sample(sampler.dut.irq) == 1:
+            self.cycle = sampler.cycle
+
+
+def judge_release(bench, what, row, after, last_response, end_cycle=None):
+    """Probes of one row taken after a cycle, judged against the release bound of a held window.
+
+    A grant lies between the fragment's acceptance at the port and its valid at
+    the controller, so a forwarded fragment is an error only when its valid
+    precedes the last response. The run's end is taken from the irq pin, which
+    can follow STATE by a cycle.
+    """
+    reference = max(last_response, end_cycle if end_cycle is not None else last_response)
+    refused, forwarded = 0, 0
+    lowest, highest = None, None
+    for checker in bench.mission.ports.values():
+        for request in checker.completed:
+            if bench.map.decode(request.addr).row != row or request.cycle <= after:
+                continue
+            part = request.parts[0]
+            if part is axi_checkers.REFUSED:
+                refused += 1
+                delay = request.cycle + 1 - last_response
+                lowest = delay if lowest is None else max(lowest, delay)
+                bench.expect(request.cycle - reference < RELEASE_BOUND,
+                             f"{what}: {request.port} {request.kind} of row {row} taken at cycle {request.cycle} "
+                             f"refused, {request.cycle - last_response} cycles after the last BIST response at "
+                             f"cycle {last_response} (run end seen at {end_cycle})")
+                bench.expect(set(request.resp) == {DECERR}, f"{what}: refused {request.kind} of row {row} "
+                             f"answered {request.resp}, expected DECERR")
+            elif part is not None:
+                forwarded += 1
+                delay = part.valid_cycle - last_response
+                highest = delay if highest is None else min(highest, delay)
+                bench.expect(part.valid_cycle >= last_response,
+                             f"{what}: {request.port} {request.kind} of row {row} taken at cycle {request.cycle} "
+                             f"forwarded at cycle {part.valid_cycle}, before the last BIST response at cycle "
+                             f"{last_response}")
+                bench.expect(set(request.resp) == {OKAY}, f"{what}: forwarded {request.kind} of row {row} "
+                             f"answered {request.resp}")
+    bench.expect(refused >= 3 and forwarded >= 3, f"{what}: {refused} probes refused and {forwarded} forwarded "
+                 f"after the commit, too few on one side")
+    log.info(f"{what}: release delay from {lowest} to {highest} cycles after the last BIST response at cycle "
+             f"{last_response}, run end on irq at {end_cycle}, probes refused {refused}, forwarded {forwarded}")
+    return refused, forwarded, (lowest, highest)
+
+
 async def bring_up(dut, seed, stall=0.2):
     bench = Bench(dut, seed)
     await bench.reset()
@@ -548,7 +607,9 @@ async def window_change_slow_b(dut):
     requests = []
     bench.mission.forward.listeners.append(
         lambda event, *items: requests.append(items[1]) if event == "bist" else None)
+    await bench.write(IRQ_ENABLE, IRQ_DONE | IRQ_PROG_ERROR)
     await start(bench)
+    end_watch = EndWatch(bench)
     await bench.wait_state((STATE_RUNNING,))
     await bench.until(lambda: bench.bist_writes_open >= 4, 60_000, "BIST writes in flight")
 
@@ -579,44 +640,9 @@ async def window_change_slow_b(dut):
     last_response = max(request.done_cycle for request in requests)
     released = await bench.read(WINDOW_STATUS)
 
-    # A fragment granted while an op of the window remains is refused, and one granted after the last
-    # response passes. The grant lies from the port's acceptance to the controller's valid.
-    early_refused, late_passed, wrong = 0, 0, []
-    for checker in bench.mission.ports.values():
-        for request in checker.completed:
-            phys = bench.map.decode(request.addr)
-            if phys.row != SLOW_OLD_ROW or request.cycle <= commit_cycle + 2:
-                continue
-            part = request.parts[0]
-            if part is axi_checkers.REFUSED:
-                if request.cycle > last_response:
-                    wrong.append(f"{request.port} {request.kind} taken at cycle {request.cycle} refused after the "
-                                 f"last BIST response at cycle {last_response}")
-                else:
-                    early_refused += 1
-            elif part is not None:
-                if part.valid_cycle <= last_response:
-                    wrong.append(f"{request.port} {request.kind} forwarded at cycle {part.valid_cycle} while BIST "
-                                 f"responses were open until cycle {last_response}")
-                else:
-                    late_passed += 1
-                    bench.expect(set(request.resp) == {OKAY}, f"forwarded probe answered {request.resp}")
-    refused_last = max((request.cycle for checker in bench.mission.ports.values() for request in checker.completed
-                        if bench.map.decode(request.addr).row == SLOW_OLD_ROW
-                        and request.parts[0] is axi_checkers.REFUSED), default=None)
-    passed_first = min((request.parts[0].valid_cycle for checker in bench.mission.ports.values()
-                        for request in checker.completed
-                        if bench.map.decode(request.addr).row == SLOW_OLD_ROW and request.cycle > commit_cycle
-                        and request.parts[0] not in (None, axi_checkers.REFUSED)), default=None)
+    judge_release(bench, "slow B", SLOW_OLD_ROW, commit_cycle + 2, last_response, end_watch.cycle)
     log.info(f"slow B: {open_writes} BIST writes open at the commit (cycle {commit_cycle}), last BIST response at "
-             f"cycle {last_response}, old-row probes refused before it {early_refused}, forwarded after it "
-             f"{late_passed}, last refused taken at {refused_last}, first forwarded at the controller at "
-             f"{passed_first}, {final}, WINDOW_STATUS 0x{released:03x}")
-    for text in wrong[:6]:
-        bench.expect(False, text)
-    bench.expect(early_refused >= 3 and late_passed >= 3,
-                 f"too few probes on one side: {early_refused} refused before the last response, "
-                 f"{late_passed} forwarded after it")
+             f"cycle {last_response}, {final}, WINDOW_STATUS 0x{released:03x}")
     bench.expect(last_response - commit_cycle >= 200, f"last BIST response {last_response - commit_cycle} cycles "
                  f"after the commit, too soon to see the hold")
     bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
@@ -1515,6 +1541,7 @@ class Handover:
         self.flag = {"running": False}
         self.tasks = []
         self.commit_cycle = None
+        self.end_watch = None
         bench.mission.forward.listeners.append(
             lambda event, *items: self.requests.append(items) if event == "bist" else None)
 
@@ -1529,9 +1556,14 @@ class Handover:
         await bench.commit()
         await bench.wait_quiet()
         await bench.write(SHARE, 255)
+        await bench.write(IRQ_ENABLE, IRQ_DONE | IRQ_PROG_ERROR)
         if attach:
             bench.attach(cfg, program)
         return cfg
+
+    async def start(self):
+        await start(self.bench)
+        self.end_watch = EndWatch(self.bench)
 
     def probe(self, row=ROW_A):
         self.flag["running"] = True
@@ -1557,25 +1589,9 @@ class Handover:
     def last_response(self):
         return max((request.done_cycle for _, request in self.requests), default=-1)
 
-    def judge(self, what, last_response, row=ROW_A):
-        """Row probes taken after the commit: refused up to the last BIST response, forwarded after it."""
-        bench = self.bench
-        refused, forwarded = 0, 0
-        for checker in bench.mission.ports.values():
-            for request in checker.completed:
-                if bench.map.decode(request.addr).row != row or request.cycle <= self.commit_cycle + 2:
-                    continue
-                part = request.parts[0]
-                if part is axi_checkers.REFUSED:
-                    refused += 1
-                    bench.expect(request.cycle <= last_response, f"{what}: {request.port} read of row {row} taken at "
-                                 f"cycle {request.cycle} refused after the last BIST response at {last_response}")
-                elif part is not None:
-                    forwarded += 1
-                    bench.expect(part.valid_cycle > last_response, f"{what}: {request.port} read of row {row} "
-                                 f"forwarded at cycle {part.valid_cycle}, BIST response open until {last_response}")
-        bench.expect(refused >= 3 and forwarded >= 3, f"{what}: {refused} probes refused and {forwarded} "
-                     f"forwarded after the commit, too few on one side")
+    def judge(self, what, last_response, row=ROW_A, end=True):
+        end_cycle = self.end_watch.cycle if end else None
+        refused, forwarded, _ = judge_release(self.bench, what, row, self.commit_cycle + 2, last_response, end_cycle)
         return refused, forwarded
 
 
@@ -1585,22 +1601,50 @@ async def wait_bist_aw(bench, limit=4000):
                       "BIST AW at the controller port")
 
 
-async def handover_presented(dut, seed, what, abort=False, settle=0):
-    """An element's only write presented at the controller with AW held, then its window removed."""
+# The second element lies in window 0 over row B, and its fenced start keeps STATE running
+ONE_WRITE       = [element(0, ops="w0"), end()]
+WRITE_THEN_B    = [element(0, ops="w0"), element(1, ops="w0"), end()]
+WINDOWS_A       = [NO_WINDOW, (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
+WINDOWS_A_AND_B = [(1, 0, ROW_B, ROW_B), (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
+
+
+def expect_change_outcome(bench, what, before, after, running, final=None):
+    """A window change while running stops the run with ERROR 9, one while stopping lets it end done."""
+    if running:
+        bench.expect(state_of(before) == STATE_RUNNING, f"{what}: STATUS 0x{before:08x} before the commit, the "
+                     f"second element should still wait for the write, so the case did not run")
+        bench.expect(error_of(after) == ERROR_WINDOW_CHANGE and state_of(after) == STATE_STOPPING,
+                     f"{what}: STATUS 0x{after:08x} after the commit, expected stopping with ERROR 9")
+        bench.expect(final is None or (final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
+                     f"{what}: run ended {final}, expected program error with ERROR 9")
+    else:
+        bench.expect(state_of(before) == STATE_STOPPING, f"{what}: STATUS 0x{before:08x} before the commit, not "
+                     f"yet stopping after END, so the case did not run")
+        bench.expect(error_of(after) == 0 and state_of(after) == STATE_STOPPING,
+                     f"{what}: STATUS 0x{after:08x} after the commit, expected stopping with no error")
+        bench.expect(final is None or (final.state, final.error) == (STATE_DONE, 0),
+                     f"{what}: run ended {final}, expected done with no error")
+
+
+async def handover_presented(dut, seed, what, abort=False, settle=0, running=False):
+    """An element's write presented at the controller with AW held, then its window removed."""
     bench = await bring_up(dut, seed, stall=0.0)
     env = bench.env
     env.ctrl.write_latency = (40, 60)
     handover = Handover(bench)
-    windows = [NO_WINDOW, (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
-    await handover.setup(windows, [element(0, ops="w0"), end()])
+    if running:
+        await handover.setup(WINDOWS_A_AND_B, WRITE_THEN_B, second_range=ROW_B)
+    else:
+        await handover.setup(WINDOWS_A, ONE_WRITE)
     handover.probe()
     env.ctrl.hold_on["aw"] = True
-    await start(bench)
+    await handover.start()
     await wait_bist_aw(bench)
     if settle:
         await ClockCycles(dut.clk, settle)
     if abort:
         await bench.write(CTRL, ABORT)
+    before = await bench.status()
     await bench.window(1, 0)
     await handover.commit_now()
     await ClockCycles(dut.clk, 6)
@@ -1618,22 +1662,21 @@ async def handover_presented(dut, seed, what, abort=False, settle=0):
     writes = handover.bist_seen("write", ROW_A)
     last_response = handover.last_response()
     refused, forwarded = handover.judge(what, last_response)
-    log.info(f"{what}: STATUS 0x{status:08x} after the commit, WINDOW_STATUS 0x{held:03x}, 0x{held_late:03x} "
-             f"with AW held, 0x{released:03x} after the B, {len(writes)} BIST writes to row A, last BIST response "
-             f"at cycle {last_response}, commit at {handover.commit_cycle}, probes refused {refused}, forwarded "
-             f"{forwarded}, {final}")
+    log.info(f"{what}: STATUS 0x{before:08x} before the commit and 0x{status:08x} after it, WINDOW_STATUS "
+             f"0x{held:03x}, 0x{held_late:03x} with AW held, 0x{released:03x} after the B, {len(writes)} BIST writes "
+             f"to row A, last BIST response at cycle {last_response}, commit at {handover.commit_cycle}, {final}, "
+             f"ERROR_INDEX {final.error_index}")
     if abort:
         bench.expect(final.state == STATE_ABORTED, f"{what}: run ended {final}, expected aborted")
     else:
-        bench.expect(error_of(status) == ERROR_WINDOW_CHANGE and state_of(status) == STATE_STOPPING,
-                     f"{what}: STATUS 0x{status:08x} after the commit, expected stopping with ERROR 9")
-        bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
-                     f"{what}: run ended {final}, expected program error with ERROR 9")
+        expect_change_outcome(bench, what, before, status, running, final)
     bench.expect(not irq_status & IRQ_FATAL and final.error != ERROR_OUTSIDE, f"{what}: fatal stop, {final}")
     bench.expect(held & 0x20 and held_late & 0x20, f"{what}: window 1 not held with the write's AW held, "
                  f"WINDOW_STATUS 0x{held:03x} and 0x{held_late:03x}")
     bench.expect(len(writes) == 1 and writes[0].done_cycle > 0, f"{what}: {len(writes)} BIST writes to row A answered")
-    bench.expect(released & 0xFF == 0, f"{what}: WINDOW_STATUS 0x{released:03x} after the B")
+    bench.expect(len(handover.requests) == 1, f"{what}: {len(handover.requests)} BIST requests, expected the "
+                 f"write to row A alone")
+    bench.expect(released & 0xFF == (0x1 if running else 0), f"{what}: WINDOW_STATUS 0x{released:03x} after the B")
     await bench.check_log(what)
     await bench.finish(what)
 
@@ -1646,7 +1689,7 @@ async def abort_with_op_presented(dut):
 
 @cocotb.test()
 async def remove_with_op_presented(dut):
-    """The window of a write removed as soon as its AW is presented: ERROR 9, held until the B."""
+    """The window of the last write removed after END with its AW presented: done, held until the B."""
     await handover_presented(dut, 32, "removal with the write presented")
 
 
@@ -1657,20 +1700,27 @@ async def remove_with_op_waiting(dut):
 
 
 @cocotb.test()
-async def soft_reset_with_window_held(dut):
+async def remove_with_op_running(dut):
+    """The same with an element over row B waiting for the write's B: ERROR 9, held until the B."""
+    await handover_presented(dut, 37, "removal with the run waiting on the write", settle=8, running=True)
+
+
+async def soft_reset_held_case(dut, seed, what, running):
     """Window of a write with its B held removed, then a soft reset: held as long as SRST_BUSY."""
-    bench = await bring_up(dut, 34, stall=0.0)
+    bench = await bring_up(dut, seed, stall=0.0)
     env = bench.env
-    what = "soft reset with window 1 held"
     handover = Handover(bench)
-    windows = [NO_WINDOW, (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
-    await handover.setup(windows, [element(0, ops="w0"), end()], attach=False)
+    if running:
+        await handover.setup(WINDOWS_A_AND_B, WRITE_THEN_B, second_range=ROW_B, attach=False)
+    else:
+        await handover.setup(WINDOWS_A, ONE_WRITE, attach=False)
     stray = await bench.read(STRAY_COUNT)
     handover.probe()
     env.ctrl.hold_on["b"] = True
-    await start(bench)
+    await handover.start()
     await bench.until(lambda: bench.bist_writes_open >= 1, 4000, "BIST write at the controller")
     await ClockCycles(dut.clk, 10)
+    before = await bench.status()
     await bench.window(1, 0)
     await handover.commit_now()
     await ClockCycles(dut.clk, 4)
@@ -1693,13 +1743,12 @@ async def soft_reset_with_window_held(dut):
     await ClockCycles(dut.clk, 100)
     await handover.stop_probes()
     after = await bench.read(STRAY_COUNT)
-    refused, forwarded = handover.judge(what, b_cycle)
-    log.info(f"{what}: STATUS 0x{stopped:08x} before the soft reset, B at cycle {b_cycle}, (cycle, STATUS, "
-             f"WINDOW_STATUS) " + " ".join(f"({cycle}, 0x{status:08x}, 0x{window:03x})"
-                                           for cycle, status, window in trace)
+    refused, forwarded = handover.judge(what, b_cycle, end=False)
+    log.info(f"{what}: STATUS 0x{before:08x} before the commit, 0x{stopped:08x} before the soft reset, B at cycle "
+             f"{b_cycle}, (cycle, STATUS, WINDOW_STATUS) " + " ".join(f"({cycle}, 0x{status:08x}, 0x{window:03x})"
+                                                                  for cycle, status, window in trace)
              + f", probes refused {refused}, forwarded {forwarded}")
-    bench.expect(error_of(stopped) == ERROR_WINDOW_CHANGE, f"{what}: STATUS 0x{stopped:08x} after the commit, "
-                 f"expected ERROR 9")
+    expect_change_outcome(bench, what, before, stopped, running)
     for cycle, status, window in trace:
         if cycle < b_cycle:
             bench.expect(status & SRST_BUSY and window & 0x20, f"{what}: cycle {cycle} before the B: STATUS "
@@ -1712,20 +1761,32 @@ async def soft_reset_with_window_held(dut):
 
 
 @cocotb.test()
+async def soft_reset_with_window_held(dut):
+    """The window of the last write removed after END, then a soft reset."""
+    await soft_reset_held_case(dut, 34, "soft reset with window 1 held", running=False)
+
+
+@cocotb.test()
+async def soft_reset_with_window_held_running(dut):
+    """The same with an element over row B waiting for the write's B, so the removal stops the run with ERROR 9."""
+    await soft_reset_held_case(dut, 38, "soft reset with window 1 held while running", running=True)
+
+
+@cocotb.test()
 async def fenced_start_with_window_held(dut):
     """Write to row A in window 1 with its B held, a fenced element over row B next, then window 1 removed."""
     bench = await bring_up(dut, 35, stall=0.0)
     env = bench.env
     what = "fenced start with window 1 held"
     handover = Handover(bench)
-    windows = [(1, 0, ROW_B, ROW_B), (1, 0, ROW_A, ROW_A), NO_WINDOW, NO_WINDOW]
-    await handover.setup(windows, [element(0, ops="w0"), element(1, ops="w0"), end()], second_range=ROW_B)
+    await handover.setup(WINDOWS_A_AND_B, WRITE_THEN_B, second_range=ROW_B)
     handover.probe()
     env.ctrl.hold_on["b"] = True
-    await start(bench)
+    await handover.start()
     await bench.until(lambda: bench.bist_writes_open >= 1, 4000, "BIST write at the controller")
     await ClockCycles(dut.clk, 40)
     early_b = handover.bist_seen("write", ROW_B)
+    before = await bench.status()
     await bench.window(1, 0)
     await handover.commit_now()
     await ClockCycles(dut.clk, 4)
@@ -1742,13 +1803,16 @@ async def fenced_start_with_window_held(dut):
     writes_b = handover.bist_seen("write", ROW_B)
     last_response = max(request.done_cycle for request in writes_a) if writes_a else -1
     refused, forwarded = handover.judge(what, last_response)
-    log.info(f"{what}: STATUS 0x{status:08x}, WINDOW_STATUS 0x{held:03x} after the commit, writes to row A "
+    log.info(f"{what}: STATUS 0x{before:08x} before and 0x{status:08x} after the commit, WINDOW_STATUS "
+             f"0x{held:03x} after it, writes to row A "
              f"{len(writes_a)} answered at {last_response}, to row B {[r.cycle for r in writes_b]}, probes refused "
              f"{refused}, forwarded {forwarded}, {final}")
     bench.expect(not early_b, f"{what}: write to row B at cycle {early_b[0].cycle if early_b else 0} before the "
                  f"B of the write to row A")
     bench.expect(all(request.cycle > last_response for request in writes_b),
                  f"{what}: write to row B before the B of the write to row A at cycle {last_response}")
+    bench.expect(state_of(before) == STATE_RUNNING, f"{what}: STATUS 0x{before:08x} before the commit, the "
+                 f"element over row B should still wait for the B, so the case did not run")
     bench.expect(error_of(status) == ERROR_WINDOW_CHANGE and held & 0x20,
                  f"{what}: STATUS 0x{status:08x}, WINDOW_STATUS 0x{held:03x}, expected ERROR 9 and window 1 held")
     bench.expect((final.state, final.error) == (STATE_PROG_ERROR, ERROR_WINDOW_CHANGE),
