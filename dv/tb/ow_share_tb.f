@@ -10,6 +10,8 @@ rtl/if/ow_fwdec_if.sv
 rtl/addr/ow_addr_dec.sv
 -f rtl/checkers/lib_chk.f
 -f rtl/checkers/share_chk.f
+rtl/checkers/ow_formal_wait_port.sv
+rtl/checkers/ow_formal_wait_port_bind.sv
 dv/tb/ow_share_tb.sv
 rtl/checkers/ow_formal_wait.sv
 rtl/checkers/ow_formal_route.sv
