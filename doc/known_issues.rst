@@ -30,4 +30,3 @@ check     Bounded proofs                      The wait bound and response routin
 weakness  Hold buffers of ow_share            ``make pnr UNIT=ow_share`` meets hold at the fast corner with about 28,000 hold buffers, about 23% of its cell area, most of them on paths from input ports. The port constraints count the minimum input delay from the ideal clock edge while the registers sit 150 ps to 300 ps down the clock tree. A port clock with the latency of the tree would remove most of them, and is not done because it changes the port timing of every unit.
 weakness  Window model cut down               To finish within five minutes the window model lets each commit change one window only while no set is pending, runs single-fragment mission reads with one outstanding, and checks op ownership through the busy mask instead of per op. Burst merging and the last-beat flag are no longer covered by any protocol model, only by the tests and the per-ID order proof.
 ========  ==================================  ==================================================
-

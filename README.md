@@ -34,12 +34,15 @@ are listed in `doc/known_issues.rst`.
 * Quarantine windows written in shadow registers and committed atomically,
   with a pending set behind a drain, a firewall that answers mission fragments
   inside a closed window with DECERR, a drain of the mission fragments granted
-  before a commit, old windows held closed while BIST ops remain, a check of
-  every BIST request against its windows, and a window-change stop.
+  before a commit, the old version of each changed window held closed while
+  BIST ops of that window remain and released on its own, a check of every
+  BIST request against its windows, and a window-change stop.
 * Mission bursts of up to 256 beats cut into two-beat fragments ahead of the
   arbiters, with their responses merged back into one response per burst.
 * Token-bucket BIST share in steps of 1/256 with a cap of eight tokens, beside
-  weighted round robin between the mission ports.
+  weighted round robin between the mission ports. BIST requests wait in a
+  request stage with their window decisions, so one channel can be granted
+  in consecutive cycles online and in diagnostic mode.
 * 64-instruction program store with March elements (up or down, column, row
   or bank group fastest, one to six read or write ops with inversion), loops
   nested four deep, row hammering one read at a time and retention pauses.
