@@ -75,8 +75,9 @@ ifeq ($(UNIT),ow_addr)
 export CORE_UTILIZATION    = 25
 endif
 
-# ow_issue at 45% left 317 spacing violations on M4 among the port wires at
-# the middle of its left edge, so its core is filled less for a longer edge.
+# ow_issue at 45% left 317 spacing violations on M4 between port wires and
+# the power grid at its left edge. A core filled to 35% for a longer edge
+# left 314, moved along the same edge, and is kept as the better of the two.
 ifeq ($(UNIT),ow_issue)
 export CORE_UTILIZATION    = 35
 endif
