@@ -13,7 +13,7 @@ module ow_share_arb
 
     input  logic             bist_request,
     input  logic [PORTS-1:0] mission_request,
-    input  logic [PORTS-1:0] mission_forward,
+    input  logic [PORTS-1:0] mission_blocked,
     output logic             bist_grant,
     output logic [PORTS-1:0] mission_grant,
 
@@ -32,20 +32,12 @@ module ow_share_arb
   // ==========================================================================
   // The BIST is refused a second grant in a row while a mission port asks,
   // so a mission request sees at most one BIST grant between mission grants.
-  // A head refused into its local responder does not take a controller slot,
-  // so its grant does not end the BIST's turn for a forwarded head. Without
-  // this, BIST grants and local grants of one port could alternate while
-  // the other port's forwarded head only found the controller stage full.
-  logic                mission_any;
-  logic                forward_any;
-  logic                last_bist_forward;
-  logic                pick;
-  logic                pick_valid;
+  logic mission_any;
+  logic pick;
+  logic pick_valid;
 
   assign mission_any = |mission_request;
-  assign forward_any = |(mission_request & mission_forward);
-  assign bist_grant  = bist_request && !(mission_any && last_bist)
-      && !(forward_any && last_bist_forward);
+  assign bist_grant  = bist_request && !(mission_any && last_bist);
   assign pick_valid  = mission_any && !bist_grant;
   assign pick        = mission_request[owner] ? owner : !owner;
 
@@ -59,33 +51,35 @@ module ow_share_arb
   // ==========================================================================
   // Weighted round robin
   // ==========================================================================
-  // A grant to the port that does not own the turn, made while the owner
-  // does not ask, leaves the turn where it is. Taking the turn over there
-  // would let a port whose heads are refused locally win a fresh turn each
-  // time the owner's head waits a cycle for room at the controller, and the
-  // owner's wait would have no bound.
+  // While the owner's forwarded head waits only for room in the controller
+  // stage, a grant to the other port neither takes the turn nor ends the
+  // BIST's turn. Otherwise a port whose heads are refused locally could win
+  // a fresh turn, or let a BIST grant through, each time the stage is full
+  // for one cycle, and the owner's wait would have no bound. A grant made
+  // while the owner has no head, or is held by its own port, passes the turn
+  // as usual.
+  logic                counted;
   logic [WEIGHT_W-1:0] taken_next;
 
-  assign taken_next = taken + 1'b1;
+  assign counted    = pick_valid && ((pick == owner) || !mission_blocked[owner]);
+  assign taken_next = ((pick == owner) ? taken : '0) + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owner             <= 1'b0;
-      taken             <= '0;
-      last_bist         <= 1'b0;
-      last_bist_forward <= 1'b0;
+      owner     <= 1'b0;
+      taken     <= '0;
+      last_bist <= 1'b0;
     end else begin
-      if (pick_valid && pick == owner) begin
-        if (taken_next >= weight[owner]) begin
-          owner <= !owner;
+      if (counted) begin
+        if (taken_next >= weight[pick]) begin
+          owner <= !pick;
           taken <= '0;
         end else begin
+          owner <= pick;
           taken <= taken_next;
         end
       end
-      last_bist         <= bist_grant || (last_bist && !pick_valid);
-      last_bist_forward <= bist_grant
-          || (last_bist_forward && !(pick_valid && mission_forward[pick]));
+      last_bist <= bist_grant || (last_bist && !counted);
     end
   end
 

@@ -47,12 +47,15 @@ module ow_share_req
   // ==========================================================================
   logic             out_room;
   logic [PORTS-1:0] mission_grant;
+  logic [PORTS-1:0] mission_blocked;
 
   assign bist_request = bist_valid && bist_allowed && bist_room && out_room;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign mission_request[p] = mission_valid[p] && seq_room[p]
         && (mission_refuse[p] ? local_room[p] : (out_room && forward_room));
+    assign mission_blocked[p] = mission_valid[p] && seq_room[p] && !mission_refuse[p]
+        && !(out_room && forward_room);
     assign forward_grant[p] = mission_grant[p] && !mission_refuse[p];
     assign local_grant[p] = mission_grant[p] && mission_refuse[p];
   end
@@ -63,7 +66,7 @@ module ow_share_req
       .weight         (weight),
       .bist_request   (bist_request),
       .mission_request(mission_request),
-      .mission_forward(~mission_refuse),
+      .mission_blocked(mission_blocked),
       .bist_grant     (bist_grant),
       .mission_grant  (mission_grant),
       .last_bist      (last_bist)
