@@ -109,16 +109,15 @@ Mission AW      as mission AR, with the first W beat of the burst in the port
 The arbiter grants one requester a channel a cycle. The mission ports share
 by weighted round robin. The port that owns the turn is granted while it
 asks, up to its weight in a row, and the turn then passes to the other port.
-A port that asks while the owner does not is granted, but the turn stays
-with the owner and the grant does not count against its weight. The BIST is
-granted when it asks, except directly after a BIST grant while a mission
-port asks, and except while a forwarded mission head asks and no forwarding
-grant has followed the last BIST grant. A local grant takes no controller
-slot, so it does not end the BIST's turn for a forwarded head. Without these
-two rules a port whose heads are refused locally could win a new turn, and
-BIST grants alternating with its local grants could keep the controller
-stage full whenever the other port's forwarded head asks, so that head's
-wait had no bound (proof wait_arb, mixed tasks). A grant to a refused request is its acceptance into the
+A port that asks while the owner does not is granted. It takes the turn
+when the owner has no head or its head is held by its own port. While the
+owner's forwarded head waits only for room in the controller stage, that
+grant neither takes the turn nor counts as the mission grant that lets the
+BIST in again. The BIST is granted when it asks, except directly after a BIST
+grant while a mission port asks. Without the stage rule a port whose heads
+are refused locally could win a fresh turn, or let a BIST grant through, in
+every cycle in which the stage is full after a BIST grant, and the owner's
+wait had no bound (proofs wait_arb, mixed tasks, and wait_online). A grant to a refused request is its acceptance into the
 local responder, and a grant to a forwarded request pushes it into a
 two-slot controller stage. The grant is computed from registered buffer
 heads and counts in one cycle. The firewall decision of a mission head is
