@@ -8,7 +8,7 @@ cover
 
 [options]
 bmc3: mode bmc
-bmc3: depth 24
+bmc3: depth 22
 cover: mode cover
 cover: depth 24
 

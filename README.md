@@ -85,12 +85,13 @@ listed below.
 | `mutants`  | the deliberate test bugs of `dv/mutants/mutants.tsv`           |
 | `synth`    | synthesis of the full design for ASAP7 at the slow corner       |
 | `pnr`      | layout of each unit (`UNIT=` picks one), timing at both corners, equivalence of the routed netlist, then `gates` |
-| `gates`    | the synthesized `ow_top` on the simulator: control outputs after reset from x, and a March C- run |
+| `gates`    | the synthesized `ow_top` on the simulator: control outputs after reset from x, and a short March C- run with injected faults against the reference model |
+| `formal-online` | the wait-bound proof with windows and online BIST grants, outside CI |
 | `model`    | the Murphi protocol models of `model/`, outside CI              |
 
 Outputs are written below `build/`. The tools, their versions and the tool
-behind each target are described in `tools/README.rst`. `make pnr` and
-`make gates` run outside CI.
+behind each target are described in `tools/README.rst`. `make pnr`,
+`make gates` and `make formal-online` run outside CI.
 
 ## 4. Measured results
 
@@ -100,27 +101,31 @@ The results below come from the make target named in each row.
 |--------|--------|----------|-------------|
 | Sequential read element, accepted bursts a cycle | at least 0.9 | 1.000 | `make test` (top_streaming_rate) |
 | Sequential write element, accepted bursts a cycle | at least 0.9 | 1.000 | `make test` (top_streaming_rate) |
-| Read-then-write element, row fastest | 0.9 (design budget) | 0.969 | `make test` (top_streaming_rate) |
+| Read-then-write element, row fastest | 0.9 (design budget) | 0.955 | `make test` (top_streaming_rate) |
 | Read-then-write element, column fastest | 0.9 (design budget) | 0.015 | `make test` (top_streaming_rate) |
+| Diagnostic read-only and write-only loops at SHARE 255, no mission traffic, accepted bursts a cycle | at least 0.9 | 0.998 and 0.987 | `make test` (top_online_diag_full_rate) |
 | First six fault classes caught under March C-, log equal to the model | all | all | `make test` (top_march_fault_classes) |
 | Random fault sets classified correctly | at least 190 of 200 | 199 of 200 | `make test` (top_diag_score_1 to 10) |
-| BIST share of data beats at SHARE 32, both ports saturating, every 4,096-cycle window | 11.5% to 13.5% | 12.21% to 12.68% | `make test` (top_online_share_reads_1 to top_online_share_ar_r_stalls) |
-| Longest mission wait for a grant beside an online run, counted cycles | at most 12 | 9 (SHARE 32), 11 (SHARE 255) | `make test` (top_online_wait_online, top_online_wait_share_top) |
+| BIST share of data beats at SHARE 32, both ports saturating, every 4,096-cycle window | 11.5% to 13.5% | 12.30% to 12.66% | `make test` (top_online_share_reads_1 to top_online_share_ar_r_stalls) |
+| The same against a controller with no queue limit and a slow return | 11.5% to 13.5% | 12.14% to 12.75% | `make test` (top_online_share_slow_reads, top_online_share_slow_writes) |
+| Longest mission wait for a grant beside an online run, counted cycles | at most 12 | 8 (SHARE 32), 11 (SHARE 255) | `make test` (top_online_wait_online, top_online_wait_share_top) |
 | Longest mission wait for a grant beside a diagnostic run, counted cycles | at most 12 | 10 | `make test` (top_online_wait_diagnostic) |
-| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +943 ps | `make synth` |
-| Cells (registers) | | 294,199 (62,584) | `make synth` |
-| Line and branch coverage | at least 90% each | 99.0% and 97.8% | `make coverage` |
-| Mutants killed | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
-| Units routed with no DRC violation and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | five (ow_issue, ow_cmp, ow_regs, ow_addr, ow_seq) | `make pnr` |
-| Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | +1306/+1696, +40.9/+8.1 ps | `make pnr UNIT=ow_issue` |
+| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +905 ps | `make synth` |
+| Cells (registers) | | 301,522 (63,919) | `make synth` |
+| Line and branch coverage | at least 90% each | 99.4% and 97.9% | `make coverage` |
+| Mutants killed | every row, at most 2 waived | 38 killed, 2 waived, of 40 rows | `make mutants` |
+| Units routed with no DRC violation and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | six (all but ow_issue) | `make pnr` |
+| Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | +1273/+1678, +47.5/+8.3 ps | `make pnr UNIT=ow_issue` |
+| Router DRC violations, ow_issue | 0 | 314 | `make pnr UNIT=ow_issue` |
 | Worst slack after routing, ow_cmp: setup WC/BC, hold WC/BC | at least 0 ps | +1119/+1161, +40.8/+7.4 ps | `make pnr UNIT=ow_cmp` |
-| Worst slack after routing, ow_regs: setup WC/BC, hold WC/BC | at least 0 ps | +961/+1084, +38.1/+7.3 ps | `make pnr UNIT=ow_regs` |
+| Worst slack after routing, ow_fmap: setup WC/BC, hold WC/BC | at least 0 ps | +845/+1024, +45.6/+9.6 ps | `make pnr UNIT=ow_fmap` |
+| Worst slack after routing, ow_regs: setup WC/BC, hold WC/BC | at least 0 ps | +983/+1094, +29.7/+8.3 ps | `make pnr UNIT=ow_regs` |
 | Worst slack after routing, ow_addr: setup WC/BC, hold WC/BC | at least 0 ps | +760/+985, +65.8/+8.8 ps | `make pnr UNIT=ow_addr` |
-| Worst slack after routing, ow_seq: setup WC/BC, hold WC/BC | at least 0 ps | +1106/+1153, +67.5/+9.4 ps | `make pnr UNIT=ow_seq` |
-| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +658/+936, +15.0/−23.8 ps | `make pnr UNIT=ow_share` |
-| Router DRC violations, ow_fmap | 0 | 1,067 | `make pnr UNIT=ow_fmap` |
-| Routed netlists proved equal to their RTL | every unit | all seven | `make pnr` |
+| Worst slack after routing, ow_seq: setup WC/BC, hold WC/BC | at least 0 ps | +1104/+1152, +67.1/+9.3 ps | `make pnr UNIT=ow_seq` |
+| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +742/+974, +41.6/+7.1 ps | `make pnr UNIT=ow_share` |
+| Routed netlists proved equal to their RTL with no open value | every unit | all seven | `make pnr` |
 | Control outputs known after reset from x, synthesized ow_top | all | all | `make gates` |
+| Offline March C- with stuck-at, transition and coupling faults on the synthesized ow_top, log and counters equal to the model | pass | GATES | `make gates` |
 
 The share figures cover bursts of 1, 4, 16 and 256 beats, reads, writes and
 both, and controller stalls on every channel, with March C- walked bank group
@@ -130,14 +135,15 @@ the known issues, as does the column-fastest read-then-write rate. The one
 missed fault set is explained there too. The proofs, their sizes and depths
 are listed in `formal/README.rst`.
 
-Layout runs unit by unit, because the design is about 294,000 cells. Each
+Layout runs unit by unit, because the design is about 300,000 cells. Each
 unit is synthesized as the top, with its interface ports flattened by the
 synthesis tool, and taken through the stock flow from `syn/config.mk` and
-`syn/ow_top.sdc`. ow_regs, ow_seq, ow_addr and ow_share were laid out on the
-RTL of this repository. ow_issue, ow_cmp and ow_fmap were laid out on an
-earlier copy, and ow_issue (its idle flag) and ow_fmap (its bitmap read port)
-have changed a little since without being laid out again. ow_share misses
-hold at the fast corner and ow_fmap leaves router violations beside its
-macros, each after two attempts, and the March C- run on the synthesized top
-does not finish on the simulator. These misses are in the known issues. The
-tools behind each target are described in `tools/README.rst`.
+`syn/ow_top.sdc`. The macros of ow_fmap are placed from `syn/ow_fmap_macros.tcl`
+in four columns with their pins facing open rows, and ow_share takes the
+platform's hold buffers. Every unit was laid out on the RTL of this
+repository. ow_issue leaves 314 router DRC violations on M4 at its left edge
+after two attempts, so `make pnr` fails on it and no release is declared.
+This miss is in the known issues. The gate-level March C- run covers two rows
+of two bursts, the smallest range in which the up and down walks both cross a
+column and a row boundary. The tools behind each target are described in
+`tools/README.rst`.
