@@ -125,7 +125,7 @@ The results below come from the make target named in each row.
 | Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +742/+974, +41.6/+7.1 ps | `make pnr UNIT=ow_share` |
 | Routed netlists proved equal to their RTL with no open value | every unit | all seven | `make pnr` |
 | Control outputs known after reset from x, synthesized ow_top | all | all | `make gates` |
-| Offline March C- with stuck-at, transition and coupling faults on the synthesized ow_top, log and counters equal to the model | pass | GATES | `make gates` |
+| Offline March C- with stuck-at, transition and coupling faults on the synthesized ow_top, log and counters equal to the model | pass | pass | `make gates` |
 
 The share figures cover bursts of 1, 4, 16 and 256 beats, reads, writes and
 both, and controller stalls on every channel, with March C- walked bank group
