@@ -284,7 +284,7 @@ def main():
     parser.add_argument("--sim", choices=sim_hook.SIMULATORS, default=sim_hook.DEFAULT)
     parser.add_argument("--coverage", action="store_true", help="line and branch coverage (Verilator)")
     parser.add_argument("--only", action="append", metavar="NAME", help="run this test (repeatable)")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=300, help="seconds a test may run")
     parser.add_argument("--output", type=pathlib.Path, default=OUTPUT, help="folder of the test runs")
     parser.add_argument("--exclude", action="append", default=[], metavar="GLOB",

@@ -124,7 +124,7 @@ def main():
     global TABLE, WAIVERS, WORK
     parser = argparse.ArgumentParser(description="Run the mutant table.")
     parser.add_argument("--only", action="append", metavar="ID")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=300, help="seconds a test may run")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     arguments = parser.parse_args()
