@@ -99,7 +99,7 @@ The results below come from the make target named in each row.
 | Line and branch coverage | at least 90% each | 99.4% and 98.0% | `make coverage` |
 | Mutants of the BIST table killed | every row, at most 2 waived | 38 killed, 2 waived, of 40 rows | `make mutants` |
 | Units routed with no DRC violation and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | six (all but ow_issue) | `make pnr` |
-| Units whose clock tree reaches no clock pin before the port clock | all seven | five of six timed (ow_addr 3.9 ps at BC and 6.5 ps at WC early, ow_seq 16.5 ps and 32.6 ps) | `make pnr` |
+| Units whose clock tree reaches no clock pin before the port clock | all seven | four of six timed (ow_addr 3.9 ps at BC and 6.5 ps at WC early, ow_seq 16.5 ps and 32.6 ps) | `make pnr` |
 | Port clock latency, BC and WC | | 64.5 ps and 120.3 ps | `make pnr` |
 | Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | not reported, the final report stops on 76 shorts | `make pnr UNIT=ow_issue` |
 | Router DRC violations, ow_issue | 0 | 295 | `make pnr UNIT=ow_issue` |
