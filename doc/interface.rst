@@ -150,7 +150,8 @@ cases below.
 - The write sets ``CTRL.CLASSIFY`` while ``STATUS.BUSY`` or
   ``STATUS.CLASSIFY_BUSY`` is set.
 
-Reserved bits read as zero and are ignored on write.
+Reserved bits read as zero and are ignored on write. A read of the
+write-only CTRL or WINDOW_COMMIT returns 0 without ``apb_pslverr``.
 
 4.2 Register map
 ----------------
@@ -224,6 +225,13 @@ Offset  Name                    Access  Reset       Fields
 ======  ======================  ======  ==========  ==================================================
 
 Every counter register is 32 bits and saturates unless its width is given.
+
+A CTRL write with more than one bit set is refused with PSLVERR, and has no
+effect, when one of its bits would be refused alone. Otherwise SOFT_RESET
+takes precedence, so a write with SOFT_RESET soft-resets and starts nothing.
+START with ABORT while the BIST is not busy starts a run. START with CLASSIFY
+starts the run and the classifier, and the run's start stops the classifier
+in the next cycle (section 9.5).
 
 4.3 Failure map address set
 ---------------------------
