@@ -463,8 +463,12 @@ diagnostic   loops one element inside an active window    as online
 7.2 Start, done and abort
 -------------------------
 
-START first checks the map. A map error refuses the start and changes
-nothing else. An accepted START clears the failure log, every failure-map
+START first checks the map. A START refused by the map check completes
+without PSLVERR and leaves STATE, the log and the counters unchanged. STATUS
+shows ERROR 6 with ERROR_INDEX 0 and IRQ MAP_ERROR is raised. ERROR shows 6
+until the next CTRL write with START or SOFT_RESET that is not refused with
+PSLVERR, or until a fatal error.
+An accepted START clears the failure log, every failure-map
 counter, the write error capture and the storm state. A STATUS read that
 follows the START write already shows BUSY, and STATE shows waiting or running
 from the second cycle after the write. In offline mode STATE is
@@ -473,12 +477,20 @@ diagnostic mode STATE is 1 while a window drain is in progress (section 7.5)
 and then 2. At END, STATE becomes stopping (8) until every op has its
 response and every compare is logged, and then done.
 
-ABORT stops new steps and drops ops not yet issued. An op whose request is
-already presented to the arbiters counts as issued, so in online and
-diagnostic mode ABORT can wait for its token. Every write whose AW was
+ABORT stops new steps and drops the ops that the issue unit has not picked.
+The issue unit picks no op from the third cycle after the access cycle of the
+CTRL write. Ops picked before then count as issued and still reach the
+arbiters, at most 17 of them (6 reads and 11 writes), so in online and
+diagnostic mode ABORT can wait for their tokens. Every write whose AW was
 issued also has its W beat issued, every outstanding response is awaited, and
 reads that return meanwhile are compared and logged. STATE then becomes
 aborted. ABORT while not busy has no effect.
+
+STATE leaves stopping or aborting at most 16 cycles after the later of the
+cycle in which it entered that state and the cycle in which the run's last
+response is taken from the controller. This holds while the mission
+initiators take their responses, because a mission response that waits for
+its initiator holds the BIST responses behind it.
 
 7.3 Fatal errors
 ----------------
@@ -497,8 +509,11 @@ and is never passed to any port.
 --------------
 
 A write of CTRL.SOFT_RESET returns the sequencer, issue, compare and the
-failure map's control state to reset in the next cycle. STATE becomes idle,
-the log becomes empty and the counters are cleared. BIST responses that
+failure map's control state to reset in the next cycle. STATE becomes idle.
+The log, every failure-map counter, the storm state, the row table
+and the write error capture are cleared, as by an accepted START, and so are
+the bitmap, BITMAP_OVF and STATUS.BITMAP_OVERFLOW. STRAY_COUNT, VIOL_COUNT
+and VIOL_ADDR keep their values. BIST responses that
 arrive afterwards are consumed and dropped without being counted as stray.
 STATUS.SRST_BUSY is set in the STATUS read that follows the write and stays
 set, and START is refused, until no BIST ID is outstanding. Mission traffic is not affected. A controller that never answers
