@@ -679,7 +679,7 @@ Bits        Field          Meaning
 [3:2]       RESP           RRESP of the read
 [4]         ROW_STORM      this read took its row over the row threshold
 [5]         COL_STORM      this read took its column over the column threshold
-[11:6]      ELEMENT        instruction index of the element
+[11:6]      ELEMENT        instruction index of the element or hammer
 [14:12]     OP             op index within the element
 [25:15]     ITERATION      loop iteration, section 6.3
 [28:26]     CLASS          0 unclassified, 1 cell, 2 row, 3 column, 4 DQ,
@@ -760,7 +760,9 @@ CTRL.CLASSIFY starts the classifier, which reads the log records 0 to
 LOG_COUNT − 1 in order and writes the CLASS field of each. STATUS.CLASSIFY_BUSY
 is set until the last record is written, and log words read meanwhile may
 show either class. CLASSIFY while STATUS.BUSY or STATUS.CLASSIFY_BUSY is set
-returns PSLVERR and has no effect. A record of type 1 is given class 0. A
+returns PSLVERR and has no effect. An accepted START stops a classification
+in progress, and the new run's records are unclassified until the next
+CLASSIFY. A record of type 1 is given class 0. A
 record of type 0 is given the first class in the table below whose rule holds
 for it, with the counters, storms, row table and bank row counts as they are
 when the classifier reads it, and *TL*, *TR* and *TC* the thresholds of
