@@ -829,10 +829,14 @@ AR and AW each have an arbiter between the BIST and the two mission ports.
 The mission ports share each arbiter by weighted round robin, a port taking
 up to its PORT_WEIGHT grants in a row while the other port waits. While a
 mission request takes part in arbitration on a channel the BIST is never
-granted twice in a row on that channel. A mission write takes part in AW arbitration once its first
-W beat is at the port.
+granted twice in a row on that channel.
 
-A mission fragment at the head of its port is granted within 12 cycles,
+A mission fragment reaches the head of its port in the second cycle after
+the address handshake of its burst at the port, or in the cycle after the
+grant of the previous fragment of that port and channel, whichever is later.
+A write fragment takes part in AW arbitration from the cycle after the first
+W beat of the fragment is taken at the port, if that is later. From then it
+is granted within 12 cycles,
 counting only cycles in which the controller's ready is high on that channel
 and, for AW, the write-order queue of 16 fragments has room. Cycles in which
 the local responder of the port and channel holds four answers not yet taken
@@ -841,6 +845,11 @@ outstanding on that channel of the port, are not counted either. A fragment
 answered locally with an error counts as granted when the local responder
 accepts it. The bound holds in every mode, with the BIST at any share and
 any bucket level.
+
+Every granted request, of a mission port or of the BIST, is valid at the
+controller port in the cycle after its grant, or in the cycle after the
+controller takes the request granted before it on that channel, whichever is
+later.
 
 10.4 Local error responses
 --------------------------
@@ -912,6 +921,13 @@ in AW arbitration in that cycle, so AW grants a waiting mission fragment
 instead. The bucket is
 cleared by the block reset and the soft reset. In offline mode the BIST needs
 no token and the bucket is not used.
+
+In each cycle the level becomes the level plus the cycle's gain, less one
+token for each BIST grant of the cycle, capped at eight tokens. A BIST grant
+compares the registered level, which does not yet hold the gain of its own
+cycle, with one token, and BIST grants on AR and AW in one cycle compare it
+with two tokens. A granted BIST request reaches the controller port as any
+other granted request (section 10.3).
 
 With both mission ports saturating, SHARE set to 32 and a BIST program that
 always has a request ready, BIST beats are between 11.5% and 13.5% of the data
