@@ -929,9 +929,9 @@ the following holds:
 
 An accepted START clears the fail masks of the ranks in RANKS.TRAIN and
 CYCLES, sets BUSY, STATE RUNNING and TRAINING = RANKS.TRAIN, and requests
-the DFI with type 3. A START while a tracking window's request is pending
-or a window holds the DFI waits for that window's hand-back, or for its
-refusal. CYCLES counts every cycle in which BUSY is set. The run
+the DFI with type 3. A START while a tracking window is taken (section 9.4),
+its request is pending or it holds the DFI waits for that window's hand-back,
+or for its refusal. CYCLES counts every cycle in which BUSY is set. The run
 ends when the hand-back completes (cycle *k* + 1 of section 3.3), or when the
 request is refused or aborted before a grant, and then BUSY and TRAINING
 clear and STATE takes its end value, as listed in the table below.
@@ -1226,9 +1226,13 @@ lanes' counters.
 
 A window counter counts the cycles in which TRACK_WIN.INTERVAL is non-zero and
 some rank is tracked. When it reaches INTERVAL a window is due. A due window
-requests the DFI (type 0) in a cycle in which STATUS.BUSY is clear, no START
-is accepted and the previous hand-back is complete, and the counter restarts
-from 0 in that cycle. A window due during a run waits for the run's end and is
+is taken in the first cycle in which STATUS.BUSY is clear and the previous
+hand-back is complete. It requests the DFI (type 0) in the third cycle after,
+and the counter restarts from 0 in the second. A window taken in the access
+cycle of an accepted START, or in one of the two cycles before, therefore
+requests the DFI with BUSY set in one of the three cycles after that access
+cycle, and the run requests the DFI after the window's hand-back or refusal.
+A window due during a run waits for the run's end and is
 not counted as skipped. Windows go round robin over the tracked ranks in
 ascending order, starting after the rank of the last window that ran.
 
@@ -1396,8 +1400,9 @@ pending or the window holds the DFI            refusal
 START while BUSY                               refused, PSLVERR                        8.1
 START while a window request is pending or     accepted, the run's request after the   8.1
 a window holds the DFI                         window's hand-back or refusal
-START and a due window in one cycle            the run's request; the window waits     9.4
-                                               for the run's end
+START and a due window in one cycle            the window's request, with BUSY set;    9.4
+                                               the run's after the window's hand-back
+                                               or refusal
 START and ABORT in one write                   no start; aborts a run in progress      5.3
 ABORT before the grant, or in the cycle of     request withdrawn, no grant, ABORTED    3.3,
 the first ack                                                                          8.6
