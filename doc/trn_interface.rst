@@ -291,7 +291,8 @@ request waits until the ack has been sampled low. An ack sampled high in the
 same cycle as the last counted cycle of GRANT.LIMIT grants.
 
 A request withdrawn by ABORT (section 8.6) is withdrawn in the cycle of the
-abort. An ack first sampled high in that cycle or later causes no grant,
+abort, which is the second cycle after the access cycle of the CTRL write
+that sets ABORT. An ack first sampled high in that cycle or later causes no grant,
 although ``phymstr_req`` is still high in that cycle and falls in the next.
 Only an ack first sampled high in an earlier cycle grants, and the abort then
 takes the path of section 8.6 for a run that holds its grant.
@@ -845,11 +846,14 @@ tRFC after its previous one. From the grant cycle one interval timer of
 ``ceil(tREFI/4)`` cycles adds one to the debt of every present rank each time
 it runs out. Each REF subtracts one.
 
-Let *c* be the number of refreshes the DRAM is owed by its JEDEC schedule
-(negative when refreshes were pulled in). With the controller acking with *P*
-refreshes postponed, 0 ≤ *P* ≤ *G*, *c* = *P* − *G* + *d*. The DRAM allows
-−8 ≤ *c* ≤ 8, so the block keeps *d* between *G* − 8 and 8 for every *P*, and
-at the hand-back *d* ≤ 0.
+Let *c* be the number of refreshes owed, counted from the controller's count
+*P* of postponed refreshes at its ack (negative when refreshes were pulled
+in). With 0 ≤ *P* ≤ *G*, *c* = *P* − *G* + *d*. The controller counts at least
+what the DRAM owes, so the DRAM owes at most *c*. DDR4 allows at most 8
+refreshes owed and credits at most 8 pulled in, so the block keeps *c* within
+−8 to 8 by keeping *d* between *G* − 8 and 8 for every *P*, and at the
+hand-back *d* ≤ 0. A DRAM left ahead by an earlier run can end further ahead,
+without credit for the refreshes beyond 8.
 
 7.2 Normal mode
 ---------------
@@ -896,8 +900,8 @@ PULL_IN refreshes and splits at *d* = −1.
 -------------
 
 Before it lowers ``phymstr_req`` the block issues REF to every present rank
-with *d* > 0. At the hand-back *c* ≤ 0 by the block's timer for every rank,
-and at most 8 refreshes are pulled in. The DRAM counts its intervals on its
+with *d* > 0. At the hand-back −8 ≤ *c* ≤ 0 by the block's timer for every
+rank. The DRAM counts its intervals on its
 own phase, which can be up to one interval ahead of the block's timer, so
 the DRAM may be owed one refresh at the hand-back. The controller therefore
 resumes counting one refresh as postponed on every rank (section 3.3), and
