@@ -619,7 +619,7 @@ Bits       Field      Meaning
                       5 NO_GRANT
 [3]        BUSY       a run is in progress (STATE is RUNNING)
 [4]        OWNED      the block owns the command path (run or window)
-[6:5]      RANK       rank of the step in progress, or of the last step
+[6:5]      RANK       the rank the run is on, or the last rank of the run
 [10:8]     STEP       step in progress, or the last step, section 8.2
 [15:12]    TRACKABLE  ranks whose codes are trained or loaded
 [19:16]    TRAINING   ranks of the run in progress, zero when not busy
@@ -741,6 +741,7 @@ sweeps and by the final eye sweeps of RD_VREF and WR_VREF, not by the sweeps
 of a Vref scan, and only for a bit that has a passing run. A bit with none
 keeps its earlier edges. FAIL_SEL selects a rank and a step, and FAIL_DATA0 to
 FAIL_DATA3 return that step's fail mask (section 8.5).
+EDGE_DATA of a bit above 71 and FAIL_DATA of step 7 read 0.
 
 6 Commands
 ==========
@@ -1027,9 +1028,12 @@ RD_EYE
    swept from 0 to 127 with EYE_STEP_LOG. The data is compared with
    ``mpr_pattern(MPR_PAGE)``. Per bit the widest run of passing points gives
    the left and right edges and the center ``(left + right) >> 1``. The byte
-   code is the largest center of its passing bits, and each bit's deskew is
+   code is the largest center of its bits that have a passing run, including
+   a bit that fails the step for a clipped deskew or a width below READ_MIN,
+   and each bit's deskew is
    the byte code minus its center. A deskew above 63 is clipped to 63 and the
-   bit fails. The edges are recorded. A bit with no passing point fails. The
+   bit fails. The edges are recorded. A bit with no passing point fails. A
+   byte with no passing bit fails and keeps its code. The
    minimum width READ_MIN applies here only when RD_VREF is not enabled.
 
 RD_VREF
@@ -1056,9 +1060,11 @@ WL_CYCLE
    which fails that bit alone.
 
 WR_EYE
-   In normal mode, CODE_WR_DQ is swept from 0 to 127 with EYE_STEP_LOG. Each
-   point writes N bursts and reads them back. The edges and centers are found
-   as for RD_EYE, the byte code is the smallest center of its passing bits
+   In normal mode, with every write deskew of the rank set to 0, CODE_WR_DQ
+   is swept from 0 to 127 with EYE_STEP_LOG. Each
+   point writes N bursts and reads them back. The edges, centers and failing
+   bits and bytes are found as for RD_EYE, the byte code is the smallest
+   center of its bits that have a passing run
    and each bit's deskew is its center minus the byte code. The byte code,
    the deskews and the edges are written and recorded, and half the deskewed
    byte eye is kept for tracking. WRITE_MIN applies here only when WR_VREF is
@@ -1093,15 +1099,16 @@ Step        Mask bits set
 ==========  ===================================================================
 WL          bytes with no transition
 GATE        bytes with no edge
-RD_EYE      bits with no passing point or a clipped deskew, and bits narrower
-            than READ_MIN when RD_VREF is not enabled
+RD_EYE      bits with no passing point or a clipped deskew, bits narrower
+            than READ_MIN when RD_VREF is not enabled, and bytes with no
+            passing bit
 RD_VREF     bytes with no point meeting READ_MIN, and bits of the final read
             eye with no passing point, a clipped deskew or a width below
-            READ_MIN
+            READ_MIN, and bytes of the final read eye with no passing bit
 WL_CYCLE    bytes with no bit passing at any candidate
 WR_EYE      as RD_EYE for the write eye, with WRITE_MIN and WR_VREF
-WR_VREF     every unskipped byte when no point meets WRITE_MIN, and bits of the
-            final write eye as for RD_VREF
+WR_VREF     every unskipped byte when no point meets WRITE_MIN, and bits and
+            bytes of the final write eye as for RD_VREF
 ==========  ===================================================================
 
 8.6 Abort
@@ -1261,6 +1268,7 @@ From the grant a window runs the following sequence.
    fails only, center + 1; right fails only, center − 1; both pass, center;
    both fail, center kept, the byte's COLLAPSE bit set, IRQ COLLAPSE, and the
    byte held until FLAG_CLEAR. A move is subject to section 9.3.
+   A probe fails a byte when any bit of the byte reads back wrong.
 5. CODE_WR_DQ of every probed byte is written with its decided value, the
    row is closed, and the DFI is handed back (section 3.3).
 
