@@ -58,6 +58,7 @@ weakness  Refresh contract in the testbench   The controller model resumes its r
 weakness  Hand-over model cut down            The Murphi model of the hand-over has no cycle timing. It leaves out the DRAM's refresh interval phase, the second window probe, code values, drift limits, overrides during a training run and reset.
 weakness  Returns with no tag                 A burst that returns while the tag queue is empty (only after a block reset or a protocol fault) goes to the controller and is also shown to the eye unit and the tracker with a zero tag, so the tracker can count it as a vote of a rank-0 controller read.
 weakness  Controller read rank queue          The DFI path keeps the ranks of up to 32 decoded controller reads. A 33rd read in flight is lost without a protocol error, and only the first RD of a DFI cycle is decoded.
+weakness  ABORT one cycle before an ack       An ack first sampled high in the cycle after the access cycle of an ABORT write finds the run already withdrawn, yet the DFI handshake takes it: ``phymstr_req`` stays high in that cycle and the next and falls in the third cycle after the access cycle. A controller that keeps the contract of the training interface specification, section 3.3, counts the grant as taken, but the block hands back without a command, so the refresh debt is not paid and the controller resumes with one refresh counted as postponed while the DRAM still owes those postponed before the ack. A throwaway probe run with the ack in that cycle saw no DRAM command and STATE ABORTED, while acks one cycle earlier or later behaved as specified. No test covers the case.
 weakness  Trainer data at the controller      The DFI path registers every returned burst toward the controller, so the data of the block's own reads appears on ctl_dfi_rddata while ctl_dfi_rddata_valid is low.
 weakness  Code store testbench                ow_trn_codes has no testbench of its own. Its arbiter, output register, master copy and record storage are tested only through the top-level tests.
 check     Review rows without their test      Rows T18 (the proof of the epoch filter), T22, T23, T24, T25, T26, T27, T29 (the split of the write Vref scan), T30, T34 and T36 of the training block's design review table name tests that are planned and not written. Their fixes are in the specification and the RTL, and are tested only as far as the other tests named in each row reach them.
