@@ -150,7 +150,8 @@ cases below.
 - The write sets ``CTRL.CLASSIFY`` while ``STATUS.BUSY`` or
   ``STATUS.CLASSIFY_BUSY`` is set.
 
-Reserved bits read as zero and are ignored on write.
+Reserved bits read as zero and are ignored on write. A read of the
+write-only CTRL or WINDOW_COMMIT returns 0 without ``apb_pslverr``.
 
 4.2 Register map
 ----------------
@@ -224,6 +225,13 @@ Offset  Name                    Access  Reset       Fields
 ======  ======================  ======  ==========  ==================================================
 
 Every counter register is 32 bits and saturates unless its width is given.
+
+A CTRL write with more than one bit set is refused with PSLVERR, and has no
+effect, when one of its bits would be refused alone. Otherwise SOFT_RESET
+takes precedence, so a write with SOFT_RESET soft-resets and starts nothing.
+START with ABORT while the BIST is not busy starts a run. START with CLASSIFY
+starts the run and the classifier, and the run's start stops the classifier
+in the next cycle (section 9.5).
 
 4.3 Failure map address set
 ---------------------------
@@ -455,8 +463,12 @@ diagnostic   loops one element inside an active window    as online
 7.2 Start, done and abort
 -------------------------
 
-START first checks the map. A map error refuses the start and changes
-nothing else. An accepted START clears the failure log, every failure-map
+START first checks the map. A START refused by the map check completes
+without PSLVERR and leaves STATE, the log and the counters unchanged. STATUS
+shows ERROR 6 with ERROR_INDEX 0 and IRQ MAP_ERROR is raised. ERROR shows 6
+until the next CTRL write with START or SOFT_RESET that is not refused with
+PSLVERR, or until a fatal error.
+An accepted START clears the failure log, every failure-map
 counter, the write error capture and the storm state. A STATUS read that
 follows the START write already shows BUSY, and STATE shows waiting or running
 from the second cycle after the write. In offline mode STATE is
@@ -465,12 +477,20 @@ diagnostic mode STATE is 1 while a window drain is in progress (section 7.5)
 and then 2. At END, STATE becomes stopping (8) until every op has its
 response and every compare is logged, and then done.
 
-ABORT stops new steps and drops ops not yet issued. An op whose request is
-already presented to the arbiters counts as issued, so in online and
-diagnostic mode ABORT can wait for its token. Every write whose AW was
+ABORT stops new steps and drops the ops that the issue unit has not picked.
+The issue unit picks no op from the third cycle after the access cycle of the
+CTRL write. Ops picked before then count as issued and still reach the
+arbiters, at most 17 of them (6 reads and 11 writes), so in online and
+diagnostic mode ABORT can wait for their tokens. Every write whose AW was
 issued also has its W beat issued, every outstanding response is awaited, and
 reads that return meanwhile are compared and logged. STATE then becomes
 aborted. ABORT while not busy has no effect.
+
+STATE leaves stopping or aborting at most 16 cycles after the later of the
+cycle in which it entered that state and the cycle in which the run's last
+response is taken from the controller. This holds while the mission
+initiators take their responses, because a mission response that waits for
+its initiator holds the BIST responses behind it.
 
 7.3 Fatal errors
 ----------------
@@ -489,8 +509,11 @@ and is never passed to any port.
 --------------
 
 A write of CTRL.SOFT_RESET returns the sequencer, issue, compare and the
-failure map's control state to reset in the next cycle. STATE becomes idle,
-the log becomes empty and the counters are cleared. BIST responses that
+failure map's control state to reset in the next cycle. STATE becomes idle.
+The log, every failure-map counter, the storm state, the row table
+and the write error capture are cleared, as by an accepted START, and so are
+the bitmap, BITMAP_OVF and STATUS.BITMAP_OVERFLOW. STRAY_COUNT, VIOL_COUNT
+and VIOL_ADDR keep their values. BIST responses that
 arrive afterwards are consumed and dropped without being counted as stray.
 STATUS.SRST_BUSY is set in the STATUS read that follows the write and stays
 set, and START is refused, until no BIST ID is outstanding. Mission traffic is not affected. A controller that never answers
@@ -656,7 +679,7 @@ Bits        Field          Meaning
 [3:2]       RESP           RRESP of the read
 [4]         ROW_STORM      this read took its row over the row threshold
 [5]         COL_STORM      this read took its column over the column threshold
-[11:6]      ELEMENT        instruction index of the element
+[11:6]      ELEMENT        instruction index of the element or hammer
 [14:12]     OP             op index within the element
 [25:15]     ITERATION      loop iteration, section 6.3
 [28:26]     CLASS          0 unclassified, 1 cell, 2 row, 3 column, 4 DQ,
@@ -737,7 +760,9 @@ CTRL.CLASSIFY starts the classifier, which reads the log records 0 to
 LOG_COUNT − 1 in order and writes the CLASS field of each. STATUS.CLASSIFY_BUSY
 is set until the last record is written, and log words read meanwhile may
 show either class. CLASSIFY while STATUS.BUSY or STATUS.CLASSIFY_BUSY is set
-returns PSLVERR and has no effect. A record of type 1 is given class 0. A
+returns PSLVERR and has no effect. An accepted START stops a classification
+in progress, and the new run's records are unclassified until the next
+CLASSIFY. A record of type 1 is given class 0. A
 record of type 0 is given the first class in the table below whose rule holds
 for it, with the counters, storms, row table and bank row counts as they are
 when the classifier reads it, and *TL*, *TR* and *TC* the thresholds of
@@ -804,10 +829,14 @@ AR and AW each have an arbiter between the BIST and the two mission ports.
 The mission ports share each arbiter by weighted round robin, a port taking
 up to its PORT_WEIGHT grants in a row while the other port waits. While a
 mission request takes part in arbitration on a channel the BIST is never
-granted twice in a row on that channel. A mission write takes part in AW arbitration once its first
-W beat is at the port.
+granted twice in a row on that channel.
 
-A mission fragment at the head of its port is granted within 12 cycles,
+A mission fragment reaches the head of its port in the second cycle after
+the address handshake of its burst at the port, or in the cycle after the
+grant of the previous fragment of that port and channel, whichever is later.
+A write fragment takes part in AW arbitration from the cycle after the first
+W beat of the fragment is taken at the port, if that is later. From then it
+is granted within 12 cycles,
 counting only cycles in which the controller's ready is high on that channel
 and, for AW, the write-order queue of 16 fragments has room. Cycles in which
 the local responder of the port and channel holds four answers not yet taken
@@ -816,6 +845,11 @@ outstanding on that channel of the port, are not counted either. A fragment
 answered locally with an error counts as granted when the local responder
 accepts it. The bound holds in every mode, with the BIST at any share and
 any bucket level.
+
+Every granted request, of a mission port or of the BIST, is valid at the
+controller port in the cycle after its grant, or in the cycle after the
+controller takes the request granted before it on that channel, whichever is
+later.
 
 10.4 Local error responses
 --------------------------
@@ -887,6 +921,13 @@ in AW arbitration in that cycle, so AW grants a waiting mission fragment
 instead. The bucket is
 cleared by the block reset and the soft reset. In offline mode the BIST needs
 no token and the bucket is not used.
+
+In each cycle the level becomes the level plus the cycle's gain, less one
+token for each BIST grant of the cycle, capped at eight tokens. A BIST grant
+compares the registered level, which does not yet hold the gain of its own
+cycle, with one token, and BIST grants on AR and AW in one cycle compare it
+with two tokens. A granted BIST request reaches the controller port as any
+other granted request (section 10.3).
 
 With both mission ports saturating, SHARE set to 32 and a BIST program that
 always has a request ready, BIST beats are between 11.5% and 13.5% of the data

@@ -291,7 +291,8 @@ request waits until the ack has been sampled low. An ack sampled high in the
 same cycle as the last counted cycle of GRANT.LIMIT grants.
 
 A request withdrawn by ABORT (section 8.6) is withdrawn in the cycle of the
-abort. An ack first sampled high in that cycle or later causes no grant,
+abort, which is the second cycle after the access cycle of the CTRL write
+that sets ABORT. An ack first sampled high in that cycle or later causes no grant,
 although ``phymstr_req`` is still high in that cycle and falls in the next.
 Only an ack first sampled high in an earlier cycle grants, and the abort then
 takes the path of section 8.6 for a run that holds its grant.
@@ -618,7 +619,7 @@ Bits       Field      Meaning
                       5 NO_GRANT
 [3]        BUSY       a run is in progress (STATE is RUNNING)
 [4]        OWNED      the block owns the command path (run or window)
-[6:5]      RANK       rank of the step in progress, or of the last step
+[6:5]      RANK       the rank the run is on, or the last rank of the run
 [10:8]     STEP       step in progress, or the last step, section 8.2
 [15:12]    TRACKABLE  ranks whose codes are trained or loaded
 [19:16]    TRAINING   ranks of the run in progress, zero when not busy
@@ -740,6 +741,7 @@ sweeps and by the final eye sweeps of RD_VREF and WR_VREF, not by the sweeps
 of a Vref scan, and only for a bit that has a passing run. A bit with none
 keeps its earlier edges. FAIL_SEL selects a rank and a step, and FAIL_DATA0 to
 FAIL_DATA3 return that step's fail mask (section 8.5).
+EDGE_DATA of a bit above 71 and FAIL_DATA of step 7 read 0.
 
 6 Commands
 ==========
@@ -845,11 +847,14 @@ tRFC after its previous one. From the grant cycle one interval timer of
 ``ceil(tREFI/4)`` cycles adds one to the debt of every present rank each time
 it runs out. Each REF subtracts one.
 
-Let *c* be the number of refreshes the DRAM is owed by its JEDEC schedule
-(negative when refreshes were pulled in). With the controller acking with *P*
-refreshes postponed, 0 ≤ *P* ≤ *G*, *c* = *P* − *G* + *d*. The DRAM allows
-−8 ≤ *c* ≤ 8, so the block keeps *d* between *G* − 8 and 8 for every *P*, and
-at the hand-back *d* ≤ 0.
+Let *c* be the number of refreshes owed, counted from the controller's count
+*P* of postponed refreshes at its ack (negative when refreshes were pulled
+in). With 0 ≤ *P* ≤ *G*, *c* = *P* − *G* + *d*. The controller counts at least
+what the DRAM owes, so the DRAM owes at most *c*. DDR4 allows at most 8
+refreshes owed and credits at most 8 pulled in, so the block keeps *c* within
+−8 to 8 by keeping *d* between *G* − 8 and 8 for every *P*, and at the
+hand-back *d* ≤ 0. A DRAM left ahead by an earlier run can end further ahead,
+without credit for the refreshes beyond 8.
 
 7.2 Normal mode
 ---------------
@@ -896,8 +901,8 @@ PULL_IN refreshes and splits at *d* = −1.
 -------------
 
 Before it lowers ``phymstr_req`` the block issues REF to every present rank
-with *d* > 0. At the hand-back *c* ≤ 0 by the block's timer for every rank,
-and at most 8 refreshes are pulled in. The DRAM counts its intervals on its
+with *d* > 0. At the hand-back −8 ≤ *c* ≤ 0 by the block's timer for every
+rank. The DRAM counts its intervals on its
 own phase, which can be up to one interval ahead of the block's timer, so
 the DRAM may be owed one refresh at the hand-back. The controller therefore
 resumes counting one refresh as postponed on every rank (section 3.3), and
@@ -929,9 +934,9 @@ the following holds:
 
 An accepted START clears the fail masks of the ranks in RANKS.TRAIN and
 CYCLES, sets BUSY, STATE RUNNING and TRAINING = RANKS.TRAIN, and requests
-the DFI with type 3. A START while a tracking window's request is pending
-or a window holds the DFI waits for that window's hand-back, or for its
-refusal. CYCLES counts every cycle in which BUSY is set. The run
+the DFI with type 3. A START while a tracking window is taken (section 9.4),
+its request is pending or it holds the DFI waits for that window's hand-back,
+or for its refusal. CYCLES counts every cycle in which BUSY is set. The run
 ends when the hand-back completes (cycle *k* + 1 of section 3.3), or when the
 request is refused or aborted before a grant, and then BUSY and TRAINING
 clear and STATE takes its end value, as listed in the table below.
@@ -1023,9 +1028,12 @@ RD_EYE
    swept from 0 to 127 with EYE_STEP_LOG. The data is compared with
    ``mpr_pattern(MPR_PAGE)``. Per bit the widest run of passing points gives
    the left and right edges and the center ``(left + right) >> 1``. The byte
-   code is the largest center of its passing bits, and each bit's deskew is
+   code is the largest center of its bits that have a passing run, including
+   a bit that fails the step for a clipped deskew or a width below READ_MIN,
+   and each bit's deskew is
    the byte code minus its center. A deskew above 63 is clipped to 63 and the
-   bit fails. The edges are recorded. A bit with no passing point fails. The
+   bit fails. The edges are recorded. A bit with no passing point fails. A
+   byte with no passing bit fails and keeps its code. The
    minimum width READ_MIN applies here only when RD_VREF is not enabled.
 
 RD_VREF
@@ -1052,9 +1060,11 @@ WL_CYCLE
    which fails that bit alone.
 
 WR_EYE
-   In normal mode, CODE_WR_DQ is swept from 0 to 127 with EYE_STEP_LOG. Each
-   point writes N bursts and reads them back. The edges and centers are found
-   as for RD_EYE, the byte code is the smallest center of its passing bits
+   In normal mode, with every write deskew of the rank set to 0, CODE_WR_DQ
+   is swept from 0 to 127 with EYE_STEP_LOG. Each
+   point writes N bursts and reads them back. The edges, centers and failing
+   bits and bytes are found as for RD_EYE, the byte code is the smallest
+   center of its bits that have a passing run
    and each bit's deskew is its center minus the byte code. The byte code,
    the deskews and the edges are written and recorded, and half the deskewed
    byte eye is kept for tracking. WRITE_MIN applies here only when WR_VREF is
@@ -1089,15 +1099,16 @@ Step        Mask bits set
 ==========  ===================================================================
 WL          bytes with no transition
 GATE        bytes with no edge
-RD_EYE      bits with no passing point or a clipped deskew, and bits narrower
-            than READ_MIN when RD_VREF is not enabled
+RD_EYE      bits with no passing point or a clipped deskew, bits narrower
+            than READ_MIN when RD_VREF is not enabled, and bytes with no
+            passing bit
 RD_VREF     bytes with no point meeting READ_MIN, and bits of the final read
             eye with no passing point, a clipped deskew or a width below
-            READ_MIN
+            READ_MIN, and bytes of the final read eye with no passing bit
 WL_CYCLE    bytes with no bit passing at any candidate
 WR_EYE      as RD_EYE for the write eye, with WRITE_MIN and WR_VREF
-WR_VREF     every unskipped byte when no point meets WRITE_MIN, and bits of the
-            final write eye as for RD_VREF
+WR_VREF     every unskipped byte when no point meets WRITE_MIN, and bits and
+            bytes of the final write eye as for RD_VREF
 ==========  ===================================================================
 
 8.6 Abort
@@ -1226,9 +1237,13 @@ lanes' counters.
 
 A window counter counts the cycles in which TRACK_WIN.INTERVAL is non-zero and
 some rank is tracked. When it reaches INTERVAL a window is due. A due window
-requests the DFI (type 0) in a cycle in which STATUS.BUSY is clear, no START
-is accepted and the previous hand-back is complete, and the counter restarts
-from 0 in that cycle. A window due during a run waits for the run's end and is
+is taken in the first cycle in which STATUS.BUSY is clear and the previous
+hand-back is complete. It requests the DFI (type 0) in the third cycle after,
+and the counter restarts from 0 in the second. A window taken in the access
+cycle of an accepted START, or in one of the two cycles before, therefore
+requests the DFI with BUSY set in one of the three cycles after that access
+cycle, and the run requests the DFI after the window's hand-back or refusal.
+A window due during a run waits for the run's end and is
 not counted as skipped. Windows go round robin over the tracked ranks in
 ascending order, starting after the rank of the last window that ran.
 
@@ -1253,6 +1268,7 @@ From the grant a window runs the following sequence.
    fails only, center + 1; right fails only, center − 1; both pass, center;
    both fail, center kept, the byte's COLLAPSE bit set, IRQ COLLAPSE, and the
    byte held until FLAG_CLEAR. A move is subject to section 9.3.
+   A probe fails a byte when any bit of the byte reads back wrong.
 5. CODE_WR_DQ of every probed byte is written with its decided value, the
    row is closed, and the DFI is handed back (section 3.3).
 
@@ -1396,8 +1412,9 @@ pending or the window holds the DFI            refusal
 START while BUSY                               refused, PSLVERR                        8.1
 START while a window request is pending or     accepted, the run's request after the   8.1
 a window holds the DFI                         window's hand-back or refusal
-START and a due window in one cycle            the run's request; the window waits     9.4
-                                               for the run's end
+START and a due window in one cycle            the window's request, with BUSY set;    9.4
+                                               the run's after the window's hand-back
+                                               or refusal
 START and ABORT in one write                   no start; aborts a run in progress      5.3
 ABORT before the grant, or in the cycle of     request withdrawn, no grant, ABORTED    3.3,
 the first ack                                                                          8.6
