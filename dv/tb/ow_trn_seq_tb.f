@@ -2,6 +2,7 @@ rtl/trn/pkg/ow_trn_pkg.sv
 rtl/trn/if/ow_trn_access_if.sv
 rtl/trn/if/ow_trn_cfg_if.sv
 rtl/trn/if/ow_trn_code_if.sv
+rtl/trn/if/ow_trn_applied_if.sv
 rtl/trn/if/ow_trn_drive_if.sv
 rtl/trn/if/ow_trn_epoch_if.sv
 rtl/trn/if/ow_trn_eye_if.sv

@@ -93,6 +93,8 @@ module ow_trn_seq_tb
     input logic [ CODE_KIND_W-1:0] applied_kind,
     input logic [CODE_INDEX_W-1:0] applied_index,
     input logic [      CODE_W-1:0] applied_value,
+    input logic [             1:0] applied_source,
+    input logic                    applied_waiting,
 
     // Eye unit
     output logic                     eye_sweep_begin,
@@ -167,7 +169,7 @@ module ow_trn_seq_tb
   ow_trn_op_if ops ();
   ow_trn_eye_if eye ();
   ow_trn_code_if sweep ();
-  ow_trn_code_if applied ();
+  ow_trn_applied_if applied ();
   ow_trn_record_if record ();
   ow_trn_window_if window ();
 
@@ -267,11 +269,12 @@ module ow_trn_seq_tb
   assign code_value = sweep.code.value;
 
   assign applied.valid = applied_valid;
-  assign applied.ready = 1'b1;
   assign applied.code.rank = applied_rank;
   assign applied.code.kind = code_kind_e'(applied_kind);
   assign applied.code.index = applied_index;
   assign applied.code.value = applied_value;
+  assign applied.source = code_source_e'(applied_source);
+  assign applied.waiting = applied_waiting;
 
   // ==========================================================================
   // Eye unit

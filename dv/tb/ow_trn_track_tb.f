@@ -2,6 +2,7 @@ rtl/trn/pkg/ow_trn_pkg.sv
 rtl/trn/if/ow_trn_cfg_if.sv
 rtl/trn/if/ow_trn_read_if.sv
 rtl/trn/if/ow_trn_code_if.sv
+rtl/trn/if/ow_trn_applied_if.sv
 rtl/trn/if/ow_trn_epoch_if.sv
 rtl/trn/if/ow_trn_window_if.sv
 rtl/trn/if/ow_trn_stat_if.sv

@@ -47,6 +47,8 @@ module ow_trn_track_tb
     input logic [ CODE_KIND_W-1:0] applied_kind,
     input logic [CODE_INDEX_W-1:0] applied_index,
     input logic [      CODE_W-1:0] applied_value,
+    input logic [             1:0] applied_source,
+    input logic                    applied_waiting,
 
     // Epochs
     output logic [RANKS*RANK_EPOCH_W-1:0] epoch,
@@ -79,7 +81,7 @@ module ow_trn_track_tb
   ow_trn_cfg_if cfg ();
   ow_trn_read_if reads ();
   ow_trn_code_if step_bus ();
-  ow_trn_code_if applied ();
+  ow_trn_applied_if applied ();
   ow_trn_epoch_if epochs ();
   ow_trn_window_if window ();
   ow_trn_stat_if stat ();
@@ -148,11 +150,12 @@ module ow_trn_track_tb
   assign step_value              = step_bus.code.value;
 
   assign applied.valid           = applied_valid;
-  assign applied.ready           = 1'b1;
   assign applied.code.rank       = applied_rank;
   assign applied.code.kind       = code_kind_e'(applied_kind);
   assign applied.code.index      = applied_index;
   assign applied.code.value      = applied_value;
+  assign applied.source          = code_source_e'(applied_source);
+  assign applied.waiting         = applied_waiting;
 
   assign epoch                   = epochs.epoch;
 

@@ -564,6 +564,8 @@ class Env:
             self.drive("applied_index", index)
             self.drive("applied_value", value)
         self.drive("applied_valid", applied)
+        self.drive("applied_source", 0)
+        self.drive("applied_waiting", int(bool(self.code_buffer)))
         self.drive("code_ready", self.code_ready)
         if self.activity >> A_CODE & 1 and self.code_ready:
             code = (self.cycle, int(dut.code_rank.value), int(dut.code_kind.value),

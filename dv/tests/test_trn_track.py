@@ -25,6 +25,12 @@ READ_MPR = 1
 READ_DATA = 2
 READ_PROBE = 3
 
+# Sources on the applied monitor, window probes and restores are sweep codes
+SOURCE_SWEEP = 0
+SOURCE_STEP = 1
+SOURCE_OVERRIDE = 2
+CHANNEL_SOURCE = {"step": SOURCE_STEP, "override": SOURCE_OVERRIDE}
+
 # Lane kinds of the tracker
 READ = 0
 GATE = 1
@@ -378,7 +384,7 @@ class TrackEnv:
         for name in ("read_valid", "read_trainer", "read_rank", "read_epoch", "read_kind",
                      "phase_early", "phase_late", "gate_early", "gate_late", "step_ready",
                      "applied_valid", "applied_rank", "applied_kind", "applied_index",
-                     "applied_value", "window_trained", "window_trained_rank",
+                     "applied_value", "applied_source", "applied_waiting", "window_trained", "window_trained_rank",
                      "window_trained_half", "window_rank", "window_result", "window_left_pass",
                      "window_right_pass", "window_skipped", "flag_clear", "trackable", "training",
                      "load"):
@@ -506,6 +512,7 @@ class TrackEnv:
             dut.applied_kind.value = applied[1]
             dut.applied_index.value = applied[2]
             dut.applied_value.value = applied[3]
+            dut.applied_source.value = CHANNEL_SOURCE.get(applied[4], SOURCE_SWEEP)
         inputs["applied"] = applied
 
         ready = int(self.rng.random() < self.ready_rate)

@@ -9,14 +9,14 @@ module ow_trn_codes
     input logic clk,
     input logic rst_n,
 
-    ow_trn_cfg_if.unit     cfg,
-    ow_trn_code_if.sink    sweep,
-    ow_trn_code_if.sink    step,
-    ow_trn_code_if.sink    override,
-    ow_trn_code_if.source  phy,
-    ow_trn_code_if.source  applied,
-    ow_trn_record_if.sink  record,
-    ow_trn_access_if.codes access
+    ow_trn_cfg_if.unit      cfg,
+    ow_trn_code_if.sink     sweep,
+    ow_trn_code_if.sink     step,
+    ow_trn_code_if.sink     override,
+    ow_trn_code_if.source   phy,
+    ow_trn_applied_if.codes applied,
+    ow_trn_record_if.sink   record,
+    ow_trn_access_if.codes  access
 );
 
   // ==========================================================================
@@ -182,8 +182,10 @@ module ow_trn_codes
   // ==========================================================================
   // Applied monitor
   // ==========================================================================
-  assign applied.valid = accepted;
-  assign applied.code  = phy.code;
+  assign applied.valid   = accepted;
+  assign applied.code    = phy.code;
+  assign applied.source  = phy_source;
+  assign applied.waiting = |slot_valid;
 
   // ==========================================================================
   // Master copy
@@ -216,11 +218,5 @@ module ow_trn_codes
       .fail_bits (access.fail_bits),
       .fail_bytes(access.fail_bytes)
   );
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The applied monitor is never stalled
-  logic unused_ready;
-  assign unused_ready = applied.ready;
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

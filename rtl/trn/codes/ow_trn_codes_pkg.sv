@@ -1,15 +1,9 @@
 // ============================================================================
-// ow_trn_codes_pkg.sv : code channel sources and lane compare
+// ow_trn_codes_pkg.sv : lane compare of the code channel
 // ============================================================================
 
 package ow_trn_codes_pkg;
   import ow_trn_pkg::*;
-
-  typedef enum logic [1:0] {
-    SOURCE_SWEEP    = 2'd0,
-    SOURCE_STEP     = 2'd1,
-    SOURCE_OVERRIDE = 2'd2
-  } code_source_e;
 
   // One PHY setting: rank, kind and byte or bit. The value is not compared.
   // verilator lint_off UNUSEDSIGNAL

@@ -107,6 +107,13 @@ package ow_trn_pkg;
     logic [CODE_W-1:0]       value;
   } code_t;
 
+  // Source of a code on the code channel
+  typedef enum logic [1:0] {
+    SOURCE_SWEEP    = 2'd0,
+    SOURCE_STEP     = 2'd1,
+    SOURCE_OVERRIDE = 2'd2
+  } code_source_e;
+
   function automatic logic [CODE_W-1:0] code_max(input code_kind_e kind);
     case (kind)
       CODE_WL:                       return CODE_W'((1 << WL_W) - 1);

@@ -9,15 +9,15 @@ module ow_trn_seq
     input logic clk,
     input logic rst_n,
 
-    ow_trn_cfg_if.unit      cfg,
-    ow_trn_run_if.seq       run,
-    ow_trn_own_if.seq       own,
-    ow_trn_op_if.source     ops,
-    ow_trn_eye_if.seq       eye,
-    ow_trn_code_if.source   sweep,
-    ow_trn_record_if.source record,
-    ow_trn_window_if.seq    window,
-    ow_trn_code_if.monitor  applied
+    ow_trn_cfg_if.unit        cfg,
+    ow_trn_run_if.seq         run,
+    ow_trn_own_if.seq         own,
+    ow_trn_op_if.source       ops,
+    ow_trn_eye_if.seq         eye,
+    ow_trn_code_if.source     sweep,
+    ow_trn_record_if.source   record,
+    ow_trn_window_if.seq      window,
+    ow_trn_applied_if.monitor applied
 );
 
   localparam logic [PHYMSTR_TYPE_W-1:0] TYPE_TRAINING = PHYMSTR_TYPE_W'(3);

@@ -24,7 +24,7 @@ module ow_trn_seq_ops
     // Channels
     ow_trn_op_if.source    ops,
     ow_trn_code_if.source  sweep,
-    ow_trn_code_if.monitor applied
+    ow_trn_applied_if.monitor applied
 );
 
   localparam int unsigned INDEX_W = BIT_W;

@@ -122,7 +122,7 @@ module ow_trn_top
   ow_trn_code_if code_step ();
   ow_trn_code_if code_override ();
   ow_trn_code_if code_phy ();
-  ow_trn_code_if code_applied ();
+  ow_trn_applied_if code_applied ();
 
   // ==========================================================================
   // DFI fields by phase
@@ -176,9 +176,6 @@ module ow_trn_top
   assign phy_code_kind              = code_phy.code.kind;
   assign phy_code_index             = code_phy.code.index;
   assign phy_code_value             = code_phy.code.value;
-
-  // The sequencer and the tracker watch every acceptance and never stall it
-  assign code_applied.ready         = 1'b1;
 
   // ==========================================================================
   // Registers
@@ -317,7 +314,7 @@ module ow_trn_top
       .step    (code_step.sink),
       .override(code_override.sink),
       .phy     (code_phy.source),
-      .applied (code_applied.source),
+      .applied (code_applied.codes),
       .record  (record.sink),
       .access  (access.codes)
   );
