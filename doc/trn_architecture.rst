@@ -180,8 +180,8 @@ within 16 cycles. A waiting tracking step carries a value computed from the
 code before it, so it is dropped when a sweep code or an override of the
 same code is transferred first. The override buffer is held from a window's
 request to its hand-back or refusal. The transfer
-updates the master copy in the same cycle, and a second channel instance,
-the applied monitor, tells the tracker. The master copy, the eye edges and
+updates the master copy in the same cycle, and the applied monitor tells the
+sequencer and the tracker the code and its source. The master copy, the eye edges and
 the fail masks are held in RAM behind the library's 1R1W wrapper and are
 cleared by a walk after reset.
 

@@ -1257,8 +1257,9 @@ From the grant a window runs the following sequence.
    row is closed, and the DFI is handed back (section 3.3).
 
 The probe codes change the PHY and the master copy but not the tracker's
-current or trained values. Only the transfer of step 5 updates the current
-value, and a byte whose decision is its center gets its center back.
+current or trained values. The decision of step 4 sets the current value,
+which step 5 transfers, and a byte whose decision is its center gets its
+center back.
 
 A window takes at most 96 cycles from its grant cycle to the cycle in which
 ``phymstr_req`` falls, with the default timings, a PHY that takes every code

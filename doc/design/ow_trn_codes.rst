@@ -14,7 +14,7 @@ every code, the eye edges and the fail masks. Three code channels meet in a
 fixed-priority arbiter (sweep codes, then tracking steps, then overrides) in
 front of a two-slot output buffer, whose main slot is the output register
 to the PHY. Every transfer to the PHY writes the master copy in the same
-clock edge and is shown on the applied monitor in its cycle.
+clock edge and is shown on the applied monitor in its cycle, with its source.
 
 The unit is split into the modules listed in the table below.
 
@@ -23,7 +23,7 @@ Module                Contents
 ====================  =======================================================
 ow_trn_codes          arbiter, lane checks, dropped steps, override spacing,
                       applied monitor
-ow_trn_codes_pkg      code sources, lane compare
+ow_trn_codes_pkg      lane compare
 ow_trn_codes_out      two-slot output buffer with the source of each code
 ow_trn_codes_store    master copy of the seven code kinds, register read
 ow_trn_codes_record   eye edges (ow_ram_1r1w) and fail masks, register reads
@@ -41,8 +41,9 @@ sweep      modp.  ow_trn_code_if.sink       sequencer codes, priority 1
 step       modp.  ow_trn_code_if.sink       tracking steps, priority 2
 override   modp.  ow_trn_code_if.sink       software overrides, priority 3
 phy        modp.  ow_trn_code_if.source     code channel to the PHY
-applied    modp.  ow_trn_code_if.source     valid in each cycle of a transfer,
-                                            ready not read
+applied    modp.  ow_trn_applied_if.codes   valid in each cycle of a transfer,
+                                            with the code's source, and
+                                            waiting while a slot holds a code
 record     modp.  ow_trn_record_if.sink     edges, fail masks and their clear
 access     modp.  ow_trn_access_if.codes    register reads
 =========  =====  ========================  ===================================

@@ -60,8 +60,8 @@ ops      modp.  ow_trn_op_if.source        ops to the command generator
 eye      modp.  ow_trn_eye_if.seq          sweep control and results
 sweep    modp.  ow_trn_code_if.source      sweep, probe and result codes
 record   modp.  ow_trn_record_if.source    edges, fail masks, clear
-window   modp.  ow_trn_window_if.seq       probes, decisions, trained halves
-applied  modp.  ow_trn_code_if.monitor     codes as the PHY takes them
+window   modp.  ow_trn_window_if.seq       phase, probes, decisions, halves
+applied  modp.  ow_trn_applied_if.monitor  codes as the PHY takes them
 =======  =====  =========================  ===================================
 
 2 Run control
@@ -208,9 +208,9 @@ alone, and a window moves only write DQ delays, which tracking never steps.
 The window counter counts while INTERVAL is not 0 and some rank is tracked,
 and holds when it reaches INTERVAL. A due window waits for the end of a run.
 It picks the next tracked rank after the last window that ran, lets the
-tracker's probes settle for one cycle and requests the DFI with type 0,
+tracker's tracked bytes settle for one cycle and requests the DFI with type 0,
 which restarts the counter, unless a START is taken in that cycle. After
-the grant it opens the training row, writes the left probes of the tracked
+the grant it opens the training row, waits for ``window.latched``, writes the left probes of the tracked
 bytes, writes and reads back column 0, waits until the left write's data
 enables are out (the left read is in the tag queue, which the command
 generator allows only after the write data, or the command generator is

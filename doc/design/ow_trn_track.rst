@@ -29,22 +29,24 @@ ow_trn_track_window     write DQ centers and trained values, probes, window
 
 The ports are listed in the table below.
 
-==========  =====  ========================  =================================
-Port        Dir    Type                      Description
-==========  =====  ========================  =================================
-clk         in     1                         DFI clock
-rst_n       in     1                         block reset, synchronous
-cfg         modp.  ow_trn_cfg_if.unit        tracking settings, PRESENT
-reads       modp.  ow_trn_read_if.sink       returned bursts with tags, flags
-step        modp.  ow_trn_code_if.source     one-tap steps, priority 2
-applied     modp.  ow_trn_code_if.monitor    codes accepted by the PHY
-epochs      modp.  ow_trn_epoch_if.source    read epochs of every rank, byte
-window      modp.  ow_trn_window_if.track    probes and decisions
-stat        modp.  ow_trn_stat_if.track      flags, events, FLAG_CLEAR
-trackable   in     4                         trained or loaded ranks
-training    in     4                         ranks of the run in progress
-load        in     4                         RANKS.LOAD pulses
-==========  =====  ========================  =================================
+==========  =====  =========================  =================================
+Port        Dir    Type                       Description
+==========  =====  =========================  =================================
+clk         in     1                          DFI clock
+rst_n       in     1                          block reset, synchronous
+cfg         modp.  ow_trn_cfg_if.unit         tracking settings, PRESENT
+reads       modp.  ow_trn_read_if.sink        returned bursts with tags, flags
+step        modp.  ow_trn_code_if.source      one-tap steps, priority 2
+applied     modp.  ow_trn_applied_if.monitor  codes accepted by the PHY, their
+                                              source, output register waiting
+epochs      modp.  ow_trn_epoch_if.source     read epochs of every rank, byte
+window      modp.  ow_trn_window_if.track     window phase, latched probes,
+                                              decisions
+stat        modp.  ow_trn_stat_if.track       flags, events, FLAG_CLEAR
+trackable   in     4                          trained or loaded ranks
+training    in     4                          ranks of the run in progress
+load        in     4                          RANKS.LOAD pulses
+==========  =====  =========================  =================================
 
 2 Votes
 =======
@@ -103,26 +105,29 @@ bit, its current values become the trained values and its counters clear.
 4 Windows
 =========
 
-The probe outputs are registered from ``window.rank``. For each byte,
+The center and probe outputs are latched once per window, in the first
+cycle in which ``window.opened`` is set and the waiting flag of the applied
+monitor, registered with the codes, shows that no code waited in the code
+output register in the cycle before. Every code transferred before the
+latch has then reached the centers. ``window.latched`` is set from the next
+cycle until ``window.opened`` falls, and the sequencer sends no probe before
+it. ``byte_ok`` is registered from ``window.rank`` in every cycle. For each byte,
 ``offset = max(half - GUARD, 1)``, where *half* is the byte's ``trained_half``
 from the rank's last training, or WRITE_MIN/2 when none was given since
 reset, and the probes are the center minus and plus the offset, clipped to
 0 and 127. ``byte_ok`` is set for a tracked rank and a byte with neither a
 write drift flag nor a collapse bit. On ``window.result`` every byte that is
-not held is decided from the center of that cycle: left fails only, +1;
+not held is decided from its latched center: left fails only, +1;
 right fails only, −1; both fail, center kept and COLLAPSE set. A byte the
 window did not probe is skipped by the eye and passes both probes, so it
 keeps its center, and a change of TRACK_EN or CODE_LOCK during a window acts
 after it. A move past the field or further than WRITE_LIMIT from the trained
 value sets the write drift flag instead. ``decided`` and the new centers are registered in the same edge.
 
-The write DQ codes of a window (probes and the restored centers) come
-through the same monitor as software overrides. A code equal to the byte's
-center changes nothing. A code equal to a probe of the window's rank is held
-back: a following window result of that rank drops it as a probe, and if
-none comes within 256 cycles, or the window moves to another rank, it is
-taken as an override. Any other code outside training is an override at
-once.
+The applied monitor carries the source of every code. During training every
+write DQ code sets the byte's center. Outside training an override sets the
+center and the trained value, whatever its value, and sweep codes, which are
+the window's probes and restored centers, change neither.
 
 5 Flags and interrupts
 ======================
@@ -138,8 +143,6 @@ its flags, which releases the held lanes.
 
 - An override whose value equals the sent step's value is taken as the
   step, so it does not become the trained value.
-- A write DQ override equal to a probe of the window's rank is lost when the
-  next window of that rank ends within 256 cycles.
 - The epoch has four values. Four transfers of one byte's read codes within
   one read round trip let one older burst vote.
 
@@ -150,6 +153,10 @@ The bound checker ow_trn_track_chk asserts persistency of the step channel,
 step codes inside their field, at most one outstanding step per lane, that
 a counter moves or a lane turns busy only after a burst of matching epoch,
 counters inside their thresholds and probes on both sides of their center.
+It also asserts that a window's centers are latched only two cycles after a
+cycle with no code waiting in the output register, that the latched centers
+and probes do not change until the window ends, and that no write DQ
+override of the window's rank is transferred while they are latched.
 The unit testbench (list trn-track) runs the tests below against a Python
 model of votes, epochs, steps, limits and windows, with a PHY that applies
 each code four cycles after its acceptance and a code channel that takes
@@ -166,10 +173,15 @@ trn_track_override       drifting centers with overrides during tracking
 trn_track_lock           locked, untrackable and training ranks, sweep and
                          probe reads, TRACK_EN and lock toggles, threshold 0
 trn_track_window         probes, decisions, collapse, write drift limit,
-                         probe-valued overrides
+                         overrides equal to a probe or the center, overrides
+                         still waiting when the window opens
+trn_track_late_dq        an override transferred 1 to 11 cycles after the
+                         window opens is in the latched center and probes
+trn_track_dq_value       overrides of the center plus or minus the probe
+                         offset, and of the center at the drift limit
 =======================  =====================================================
 
 Each test was run against deliberately broken copies of the unit (epoch
 compare removed, busy test removed, drift bound, override clear, lock,
-move direction, collapse, threshold 0, untracked counters, held-back
-codes), and each copy failed its test.
+move direction, collapse, threshold 0, untracked counters), and each copy
+failed its test.

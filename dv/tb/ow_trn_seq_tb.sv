@@ -148,6 +148,8 @@ module ow_trn_seq_tb
     output logic                     window_trained,
     output logic [       RANK_W-1:0] window_trained_rank,
     output logic [BYTES*WIDTH_W-1:0] window_trained_half,
+    output logic                     window_opened,
+    input  logic                     window_latched,
     output logic [       RANK_W-1:0] window_rank,
     input  logic [        BYTES-1:0] window_byte_ok,
     input  logic [BYTES*DELAY_W-1:0] window_center,
@@ -331,6 +333,8 @@ module ow_trn_seq_tb
   assign window_trained = window.trained;
   assign window_trained_rank = window.trained_rank;
   assign window_trained_half = window.trained_half;
+  assign window_opened = window.opened;
+  assign window.latched = window_latched;
   assign window_rank = window.rank;
   assign window.byte_ok = window_byte_ok;
   assign window.center = window_center;

@@ -57,6 +57,8 @@ module ow_trn_track_tb
     input  logic                     window_trained,
     input  logic [       RANK_W-1:0] window_trained_rank,
     input  logic [BYTES*WIDTH_W-1:0] window_trained_half,
+    input  logic                     window_opened,
+    output logic                     window_latched,
     input  logic [       RANK_W-1:0] window_rank,
     output logic [        BYTES-1:0] window_byte_ok,
     output logic [BYTES*DELAY_W-1:0] window_center,
@@ -165,6 +167,8 @@ module ow_trn_track_tb
   assign window.trained          = window_trained;
   assign window.trained_rank     = window_trained_rank;
   assign window.trained_half     = window_trained_half;
+  assign window.opened           = window_opened;
+  assign window_latched          = window.latched;
   assign window.rank             = window_rank;
   assign window.result           = window_result;
   assign window.left_pass        = window_left_pass;

@@ -279,7 +279,7 @@ class Env:
                      "eye_byte_code", "eye_byte_width", "eye_byte_half", "eye_point_pass",
                      "eye_vref_valid", "eye_vref_byte_found", "eye_vref_byte_choice",
                      "eye_vref_rank_found", "eye_vref_rank_choice", "window_byte_ok",
-                     "window_center", "window_probe_left", "window_probe_right",
+                     "window_center", "window_probe_left", "window_probe_right", "window_latched",
                      "window_decided", "applied_valid", "applied_rank", "applied_kind",
                      "applied_index", "applied_value"):
             getattr(dut, name).value = 0
@@ -736,6 +736,8 @@ class Env:
             half = int(dut.window_trained_half.value)
             self.trained.append((int(dut.window_trained_rank.value),
                                  [field(half, byte, WIDTH_W) for byte in range(BYTES)]))
+        # The tracker latches the centers a cycle after the window opens
+        self.drive("window_latched", int(dut.window_opened.value))
         if self.cycle % 16 == 0:
             self.drive("window_byte_ok", self.window_byte_ok)
             self.drive("window_center", pack(self.window_center, DELAY_W))

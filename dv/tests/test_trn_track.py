@@ -38,9 +38,6 @@ KIND_OF_CODE = {CODE_RD_DQS: READ, CODE_GATE: GATE}
 CODE_OF_KIND = {READ: CODE_RD_DQS, GATE: CODE_GATE}
 FIELD_MAX = {READ: DELAY_MAX, GATE: GATE_MAX}
 
-# Cycles a write DQ code equal to a probe waits for a window result
-PROBE_HOLD = 256
-
 # The PHY applies a code accepted in cycle a to data enables it receives in
 # cycle a+4 or later. A data enable registered by the DFI path in cycle t is
 # received in t+1 and carries the epoch of cycle t.
@@ -99,9 +96,7 @@ class TrackModel:
         self.collapse_events = 0
         self.write_drift_events = 0
         self.window_rank = 0
-        self.held_back = {}
-        self.held_rank = 0
-        self.held_deadline = 0
+        self.latched = None
 
     # Epochs ------------------------------------------------------------------
     def epoch_seen(self, rank, byte, cycle):
@@ -130,7 +125,6 @@ class TrackModel:
             if not self.voting(rank, inputs):
                 for byte in range(BYTES):
                     self.counter[rank][byte] = [0, 0]
-        self.check_held(cycle)
         applied = inputs.get("applied")
         if applied:
             self.take_applied(cycle, applied, inputs)
@@ -200,7 +194,7 @@ class TrackModel:
         rank, code_kind, byte, value, source = applied
         training = inputs["training"] >> rank & 1
         if code_kind == CODE_WR_DQ:
-            self.write_applied(rank, byte, value, training, cycle)
+            self.write_applied(rank, byte, value, training, source)
             return
         if code_kind not in KIND_OF_CODE or byte >= BYTES:
             return
@@ -222,39 +216,19 @@ class TrackModel:
             self.trained[rank][byte][kind] = value
 
     # Write side --------------------------------------------------------------
-    # A write DQ code equal to a probe of the window's rank is held back until
-    # a window result of that rank drops it, or until PROBE_HOLD cycles pass or
-    # the window moves to another rank, when it is taken as an override.
-    def write_applied(self, rank, byte, value, training, cycle):
-        if training:
+    # During training every write DQ code is the center. Outside training an
+    # override sets the center and the trained value, and the window's probe
+    # and restore codes change neither.
+    def write_applied(self, rank, byte, value, training, source):
+        if training or source == "override":
             self.center[rank][byte] = value
-            return
+        if not training and source == "override":
+            self.write_trained[rank][byte] = value
+
+    def latch(self, rank):
+        """Centers and probes of a window, taken once no code waits."""
         left, right = self.probes(rank)
-        if value == self.center[rank][byte]:
-            if rank == self.held_rank:
-                self.held_back.pop(byte, None)
-            return
-        if rank == self.window_rank and value in (left[byte], right[byte]):
-            if self.held_back and rank != self.held_rank:
-                self.commit_held()
-            self.held_back[byte] = value
-            self.held_rank = rank
-            self.held_deadline = cycle + 2 + PROBE_HOLD
-            return
-        if rank == self.held_rank:
-            self.held_back.pop(byte, None)
-        self.center[rank][byte] = value
-        self.write_trained[rank][byte] = value
-
-    def commit_held(self):
-        for byte, value in self.held_back.items():
-            self.center[self.held_rank][byte] = value
-            self.write_trained[self.held_rank][byte] = value
-        self.held_back = {}
-
-    def check_held(self, cycle):
-        if self.held_back and (cycle >= self.held_deadline or self.window_rank != self.held_rank):
-            self.commit_held()
+        self.latched = (list(self.center[rank]), left, right)
 
     def trained_half(self, rank, halves):
         self.half[rank] = list(halves)
@@ -278,13 +252,12 @@ class TrackModel:
                 for byte in range(BYTES)]
 
     def decide(self, rank, left_pass, right_pass):
-        """Every byte that is not held is decided. The eye reports both probes
-        passing for a byte the window did not probe."""
-        self.held_back = {}
+        """Every byte that is not held is decided from its latched center. The
+        eye reports both probes passing for a byte the window did not probe."""
         decided = []
         new_drift = new_collapse = False
         for byte in range(BYTES):
-            center = self.center[rank][byte]
+            center = self.latched[0][byte]
             if self.drift_write[rank][byte] or self.collapse[rank][byte]:
                 decided.append(center)
                 continue
@@ -384,8 +357,8 @@ class TrackEnv:
         for name in ("read_valid", "read_trainer", "read_rank", "read_epoch", "read_kind",
                      "phase_early", "phase_late", "gate_early", "gate_late", "step_ready",
                      "applied_valid", "applied_rank", "applied_kind", "applied_index",
-                     "applied_value", "applied_source", "applied_waiting", "window_trained", "window_trained_rank",
-                     "window_trained_half", "window_rank", "window_result", "window_left_pass",
+                     "applied_value", "applied_source", "applied_waiting", "window_trained",
+                     "window_trained_rank", "window_trained_half", "window_opened", "window_rank", "window_result", "window_left_pass",
                      "window_right_pass", "window_skipped", "flag_clear", "trackable", "training",
                      "load"):
             getattr(dut, name).value = 0
@@ -507,6 +480,7 @@ class TrackEnv:
             if source == "step":
                 self.in_flight[(rank, byte, code_kind)] -= 1
         dut.applied_valid.value = int(applied is not None)
+        dut.applied_waiting.value = int(applied is not None or bool(self.code_queue))
         if applied:
             dut.applied_rank.value = applied[0]
             dut.applied_kind.value = applied[1]
@@ -884,21 +858,42 @@ class WindowCheck:
     async def settle(self, actions=None):
         await self.env.run(3, actions)
 
+    def byte_ok(self, rank):
+        env = self.env
+        expected = env.model.byte_ok(rank, env.inputs)
+        seen = [bool(bit) for bit in unpack(int(env.dut.window_byte_ok.value), 1, BYTES)]
+        if seen != expected:
+            env.error(f"window of rank {rank}: byte ok {seen}, model {expected}")
+        return expected
+
+    async def open(self, rank, limit=64):
+        """Opens the window and waits for the latch of its centers."""
+        env = self.env
+        env.dut.window_opened.value = 1
+        for _ in range(limit):
+            await env.run(1)
+            if int(env.dut.window_latched.value):
+                break
+        else:
+            env.error(f"window of rank {rank}: no latch in {limit} cycles")
+        env.model.latch(rank)
+        self.outputs(rank)
+
+    async def close(self):
+        self.env.dut.window_opened.value = 0
+        await self.env.run(2)
+
     def outputs(self, rank):
         env = self.env
         dut = env.dut
-        model = env.model
-        left, right = model.probes(rank)
-        center = model.center[rank]
-        byte_ok = model.byte_ok(rank, env.inputs)
         seen = (unpack(int(dut.window_center.value), 7, BYTES),
                 unpack(int(dut.window_probe_left.value), 7, BYTES),
-                unpack(int(dut.window_probe_right.value), 7, BYTES),
-                [bool(bit) for bit in unpack(int(dut.window_byte_ok.value), 1, BYTES)])
-        if seen != (center, left, right, byte_ok):
-            env.error(f"window of rank {rank}: center {seen[0]} left {seen[1]} right {seen[2]} "
-                      f"ok {seen[3]}, model {center} {left} {right} {byte_ok}")
-        return byte_ok
+                unpack(int(dut.window_probe_right.value), 7, BYTES))
+        expected = env.model.latched
+        if seen != expected:
+            env.error(f"window of rank {rank}: center {seen[0]} left {seen[1]} right {seen[2]}, "
+                      f"model {expected[0]} {expected[1]} {expected[2]}")
+        return seen
 
 
 @cocotb.test()
@@ -936,14 +931,24 @@ async def test_window(dut):
     env.inputs["trackable"] = 0b0011
     await env.run(3, trained)
 
-    decisions = collapses = probe_valued = 0
+    decisions = collapses = probe_valued = late = 0
     for round_index in range(60):
         rank = rng.choice((0, 1))
         dut.window_rank.value = rank
         model.window_rank = rank
         await check.settle()
-        byte_ok = check.outputs(rank)
-        left, right = model.probes(rank)
+        byte_ok = check.byte_ok(rank)
+
+        # An override presented before the window opens and still waiting for
+        # the PHY is counted in the latched centers
+        if round_index % 4 == 2:
+            byte = rng.randrange(BYTES)
+            value = rng.randint(10, 110)
+            env.push_code(rank, CODE_WR_DQ, byte, value, "override", delay=rng.randint(4, 14))
+            late += 1
+            await env.run(2)
+        await check.open(rank)
+        _, left, right = model.latched
 
         # Probe codes pass through the PHY without becoming overrides
         for byte in range(BYTES):
@@ -984,22 +989,20 @@ async def test_window(dut):
         for byte in range(BYTES):
             env.push_code(rank, CODE_WR_DQ, byte, decided[byte], "restore")
         await env.run(BYTES + 2)
+        await check.close()
         if round_index % 5 == 4:
             byte = rng.randrange(BYTES)
             value = rng.randint(10, 110)
             env.push_code(rank, CODE_WR_DQ, byte, value, "override")
             await env.run(4)
         if round_index % 3 == 1:
-            # An override that equals a probe of the window's rank
+            # An override that equals a probe of the rank or its center
             left, right = model.probes(rank)
             byte = rng.randrange(BYTES)
-            value = rng.choice((left[byte], right[byte]))
-            if value != model.center[rank][byte]:
-                env.push_code(rank, CODE_WR_DQ, byte, value, "override")
-                probe_valued += 1
+            value = rng.choice((left[byte], right[byte], model.center[rank][byte]))
+            env.push_code(rank, CODE_WR_DQ, byte, value, "override")
+            probe_valued += 1
             await env.run(4)
-            if round_index % 9 == 7:
-                await env.run(PROBE_HOLD + 20)
         if round_index % 20 == 19:
             def clear(inputs):
                 if env.cycle == clear_at:
@@ -1010,20 +1013,140 @@ async def test_window(dut):
             for rank_cleared in (0, 1):
                 model.drift_write[rank_cleared] = [False] * BYTES
                 model.collapse[rank_cleared] = [False] * BYTES
-        await check.settle()
-        check.outputs(rank)
 
     # Locked rank: no byte is tracked
     env.inputs["track_lock"] = 0b0001
     dut.window_rank.value = 0
     model.window_rank = 0
     await check.settle()
-    check.outputs(0)
+    check.byte_ok(0)
 
     collapse_flags = int(dut.collapse.value)
-    dut._log.info("%d decisions, %d collapse pulses, collapse flags %#x, %d probe-valued "
-                  "overrides", decisions, env.collapse_pulses, collapse_flags, probe_valued)
+    dut._log.info("%d decisions, %d collapse pulses, collapse flags %#x, %d probe- or "
+                  "center-valued overrides, %d overrides late at the window's opening", decisions,
+                  env.collapse_pulses, collapse_flags, probe_valued, late)
     assert env.collapse_pulses == model.collapse_events, \
         f"{env.collapse_pulses} collapse pulses, model {model.collapse_events}"
     assert model.write_drift_events > 0, "no window move reached the drift limit"
+    env.finish()
+
+
+# ============================================================================
+# Write DQ overrides told from probes by their source
+# ============================================================================
+async def load_write_codes(env, rank, value):
+    """Every byte's write DQ code set by override, then the rank loaded."""
+    for byte in range(BYTES):
+        env.push_code(rank, CODE_WR_DQ, byte, value, "override")
+    await env.run(BYTES + 4)
+    env.inputs["trackable"] |= 1 << rank
+    await env.run(4)
+
+
+async def window_round(env, check, rank, left_pass, right_pass):
+    """One window of a rank: latch, probes, decision, restore and close."""
+    dut = env.dut
+    model = env.model
+    dut.window_rank.value = rank
+    model.window_rank = rank
+    await check.settle()
+    check.byte_ok(rank)
+    await check.open(rank)
+    _, left, right = model.latched
+    for probe in (left, right):
+        for byte in range(BYTES):
+            env.push_code(rank, CODE_WR_DQ, byte, probe[byte], "probe")
+        await env.run(BYTES + 2)
+
+    def result(inputs):
+        if env.cycle == result_at:
+            dut.window_result.value = 1
+            dut.window_left_pass.value = pack(left_pass, 1)
+            dut.window_right_pass.value = pack(right_pass, 1)
+        else:
+            dut.window_result.value = 0
+
+    result_at = env.cycle + 1
+    decided = model.decide(rank, left_pass, right_pass)
+    await env.run(2, result)
+    seen = unpack(int(dut.window_decided.value), 7, BYTES)
+    if seen != decided:
+        env.error(f"rank {rank}: decided {seen}, model {decided}")
+    for byte in range(BYTES):
+        env.push_code(rank, CODE_WR_DQ, byte, decided[byte], "restore")
+    await env.run(BYTES + 2)
+    await check.close()
+    return seen
+
+
+@cocotb.test()
+async def test_late_dq_override(dut):
+    """An override still waiting for the PHY when a window opens is in its centers."""
+    rng = random.Random(1806)
+    env = TrackEnv(dut, rng, track_guard=1, write_min_width=16)
+    await env.start()
+    env.read_rate = 0.0
+    check = WindowCheck(env)
+    await load_write_codes(env, 0, 60)
+
+    # Byte 4 from 60 to 62, presented before the window opens and taken by
+    # the PHY 1 to 11 cycles after it
+    passing = [True] * BYTES
+    byte = 4
+    for delay in range(1, 12):
+        expected = 62 if delay % 2 else 60
+        env.push_code(0, CODE_WR_DQ, byte, expected, "override", delay=delay + 5)
+        await env.run(2)
+        decided = await window_round(env, check, 0, passing, passing)
+        center, left, right = (unpack(int(dut.window_center.value), 7, BYTES),
+                               unpack(int(dut.window_probe_left.value), 7, BYTES),
+                               unpack(int(dut.window_probe_right.value), 7, BYTES))
+        if (center[byte], left[byte], right[byte], decided[byte]) != \
+                (expected, expected - 7, expected + 7, expected):
+            env.error(f"override {expected} {delay} cycles late: center {center[byte]}, probes "
+                      f"{left[byte]} {right[byte]}, decided {decided[byte]}")
+        if env.model.write_trained[0][byte] != expected:
+            env.error(f"trained value {env.model.write_trained[0][byte]} in the model")
+    env.finish()
+
+
+@cocotb.test()
+async def test_dq_override_value(dut):
+    """Overrides equal to a probe or to the center are taken as overrides."""
+    rng = random.Random(1807)
+    env = TrackEnv(dut, rng, track_guard=1, write_min_width=16, write_limit=2)
+    await env.start()
+    env.read_rate = 0.0
+    check = WindowCheck(env)
+    await load_write_codes(env, 0, 60)
+    passing = [True] * BYTES
+
+    # Present value plus or minus the probe offset, between two windows
+    await window_round(env, check, 0, passing, passing)
+    env.push_code(0, CODE_WR_DQ, 2, 67, "override")
+    env.push_code(0, CODE_WR_DQ, 5, 53, "override")
+    await env.run(6)
+    decided = await window_round(env, check, 0, passing, passing)
+    if (decided[2], decided[5]) != (67, 53):
+        env.error(f"overrides of 67 and 53 decided as {decided[2]} and {decided[5]}")
+    left = unpack(int(dut.window_probe_left.value), 7, BYTES)
+    right = unpack(int(dut.window_probe_right.value), 7, BYTES)
+    if (left[2], right[2], left[5], right[5]) != (60, 74, 46, 60):
+        env.error(f"probes {left[2]} {right[2]} and {left[5]} {right[5]} around the overrides")
+
+    # Byte 7 moves to the limit, is overridden with its present value, and
+    # then follows the eye two taps further without a drift flag
+    left_fails = [byte != 7 for byte in range(BYTES)]
+    for _ in range(2):
+        await window_round(env, check, 0, left_fails, passing)
+    env.push_code(0, CODE_WR_DQ, 7, 62, "override")
+    await env.run(6)
+    for step in range(2):
+        decided = await window_round(env, check, 0, left_fails, passing)
+        if decided[7] != 63 + step:
+            env.error(f"byte 7 decided {decided[7]} after the override of 62, expected "
+                      f"{63 + step}")
+    flags = int(dut.drift_write.value)
+    if flags & 0x1FF:
+        env.error(f"drift flags {flags & 0x1FF:#x} of rank 0")
     env.finish()

@@ -17,6 +17,8 @@ module ow_trn_track_chk
     input logic [RANK_W-1:0] applied_rank,
     input code_kind_e applied_kind,
     input logic [CODE_INDEX_W-1:0] applied_index,
+    input code_source_e applied_source,
+    input logic applied_waiting,
     input logic [RANKS-1:0][RANK_EPOCH_W-1:0] epoch,
     input logic vote_valid,
     input logic [RANK_W-1:0] vote_rank,
@@ -25,6 +27,8 @@ module ow_trn_track_chk
     input logic [RANKS-1:0][BYTES-1:0][LANE_KINDS-1:0] busy,
     input logic [7:0] read_threshold,
     input logic [7:0] gate_threshold,
+    input logic [RANK_W-1:0] window_rank,
+    input logic window_latched,
     input logic [BYTES-1:0][DELAY_W-1:0] window_center,
     input logic [BYTES-1:0][DELAY_W-1:0] window_left,
     input logic [BYTES-1:0][DELAY_W-1:0] window_right
@@ -84,6 +88,38 @@ module ow_trn_track_chk
   a_window_probes :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) probes_around)
   else $error("window probe on the wrong side of its center");
+
+  // ==========================================================================
+  // Latched centers of a window
+  // ==========================================================================
+  // The latch follows a cycle with an empty code output register by two
+  // cycles, the registered monitor and the latch itself.
+  a_window_latch_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) $rose(
+      window_latched
+  ) |-> !$past(
+      applied_waiting, 2
+  ))
+  else $error("window centers latched while a code waited in the output register");
+
+  a_window_latch_held :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      window_latched && $past(
+      window_latched
+  ) |-> $stable(
+      window_center
+  ) && $stable(
+      window_left
+  ) && $stable(
+      window_right
+  ))
+  else $error("window centers or probes changed after the latch");
+
+  a_window_no_override :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      window_latched && applied_valid && applied_source == SOURCE_OVERRIDE |->
+      applied_kind != CODE_WR_DQ || applied_rank != window_rank)
+  else $error("write DQ override of the window's rank after its centers were latched");
 
   // ==========================================================================
   // One step outstanding per lane
@@ -242,24 +278,28 @@ bind ow_trn_track ow_trn_track_chk #(
     .LANE_KINDS(LANE_KINDS),
     .COUNT_W   (COUNT_W)
 ) u_track_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .step_valid    (step.valid),
-    .step_ready    (step.ready),
-    .step_code     (step.code),
-    .applied_valid (applied.valid),
-    .applied_rank  (applied.code.rank),
-    .applied_kind  (applied.code.kind),
-    .applied_index (applied.code.index),
-    .epoch         (epoch_q),
-    .vote_valid    (vote_valid_q),
-    .vote_rank     (vote_rank_q),
-    .vote_epoch    (vote_epoch_q),
-    .counter       (counter_q),
-    .busy          (busy_q),
-    .read_threshold(cfg.read_threshold),
-    .gate_threshold(cfg.gate_threshold),
-    .window_center (window.center),
-    .window_left   (window.probe_left),
-    .window_right  (window.probe_right)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .step_valid     (step.valid),
+    .step_ready     (step.ready),
+    .step_code      (step.code),
+    .applied_valid  (applied.valid),
+    .applied_rank   (applied.code.rank),
+    .applied_kind   (applied.code.kind),
+    .applied_index  (applied.code.index),
+    .applied_source (applied.source),
+    .applied_waiting(applied.waiting),
+    .epoch          (epoch_q),
+    .vote_valid     (vote_valid_q),
+    .vote_rank      (vote_rank_q),
+    .vote_epoch     (vote_epoch_q),
+    .counter        (counter_q),
+    .busy           (busy_q),
+    .read_threshold (cfg.read_threshold),
+    .gate_threshold (cfg.gate_threshold),
+    .window_rank    (window.rank),
+    .window_latched (window.latched),
+    .window_center  (window.center),
+    .window_left    (window.probe_left),
+    .window_right   (window.probe_right)
 );

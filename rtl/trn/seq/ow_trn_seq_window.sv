@@ -155,7 +155,7 @@ module ow_trn_seq_window
         job.op.address = cfg.train_row;
       end
       W_LEFT_CODES: begin
-        job_valid = 1'b1;
+        job_valid = window.latched;
         job.kind  = JOB_CODES;
       end
       W_LEFT_WRITE: begin
@@ -229,7 +229,7 @@ module ow_trn_seq_window
           end
         end
 
-        // Probes of the new rank settle in the tracker
+        // Tracked bytes of the new rank settle in the tracker
         W_SETTLE: begin
           state <= W_REQUEST;
         end
@@ -245,8 +245,12 @@ module ow_trn_seq_window
           end
         end
 
-        W_ACTIVATE:   if (job_taken) state <= W_LEFT_CODES;
+        W_ACTIVATE: if (job_taken) state <= W_LEFT_CODES;
+
+        // The left probes wait for the tracker to latch the centers, which
+        // it does once no code waits in the code output register
         W_LEFT_CODES: if (job_taken) state <= W_LEFT_WRITE;
+
         W_LEFT_WRITE: if (job_taken) state <= W_LEFT_READ;
         W_LEFT_READ:  if (job_taken) state <= W_LEFT_SENT;
 
@@ -321,6 +325,7 @@ module ow_trn_seq_window
   assign window.trained_half = trained_half;
   assign probed              = bytes;
   assign window.rank         = rank;
+  assign window.opened       = active && (state != W_REQUEST);
   assign window.result       = (state == W_RESULTS) && right_seen;
   assign window.skipped      = (state == W_REQUEST) && refused;
   assign sweep_begin         = (state == W_ACTIVATE) && job_taken;

@@ -108,11 +108,13 @@ module ow_trn_track
   // The monitor is registered once. The epoch of a code accepted by the PHY
   // in cycle a advances at the edge that ends cycle a+2, so data enables
   // registered by the DFI path from cycle a+3 on carry the new epoch.
-  logic                    applied_valid_q;
-  logic       [RANK_W-1:0] applied_rank_q;
-  code_kind_e              applied_kind_q;
-  logic       [BYTE_W-1:0] applied_byte_q;
-  logic       [CODE_W-1:0] applied_value_q;
+  logic                      applied_valid_q;
+  logic                      applied_waiting_q;
+  logic         [RANK_W-1:0] applied_rank_q;
+  code_kind_e                applied_kind_q;
+  logic         [BYTE_W-1:0] applied_byte_q;
+  logic         [CODE_W-1:0] applied_value_q;
+  code_source_e              applied_source_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,10 +126,19 @@ module ow_trn_track
   end
 
   always_ff @(posedge clk) begin
-    applied_rank_q  <= applied.code.rank;
-    applied_kind_q  <= applied.code.kind;
-    applied_byte_q  <= applied.code.index[BYTE_W-1:0];
-    applied_value_q <= applied.code.value;
+    if (!rst_n) begin
+      applied_waiting_q <= 1'b1;
+    end else begin
+      applied_waiting_q <= applied.waiting;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    applied_rank_q   <= applied.code.rank;
+    applied_kind_q   <= applied.code.kind;
+    applied_byte_q   <= applied.code.index[BYTE_W-1:0];
+    applied_value_q  <= applied.code.value;
+    applied_source_q <= applied.source;
   end
 
   // Every read DQS or gate code advances its byte's epoch. A code of a lane
@@ -644,9 +655,11 @@ module ow_trn_track
       .settle        (settle),
       .flag_clear    (stat.flag_clear),
       .applied_valid (write_applied),
+      .applied_source(applied_source_q),
       .applied_rank  (applied_rank_q),
       .applied_byte  (applied_byte_q),
       .applied_value (applied_value_q[DELAY_W-1:0]),
+      .codes_waiting (applied_waiting_q),
       .drift_write   (stat.drift_write),
       .collapse      (stat.collapse),
       .drift_event   (write_drift_event),

@@ -16,11 +16,13 @@ module ow_trn_track_window
     input logic [RANKS-1:0] settle,
     input logic [RANKS-1:0] flag_clear,
 
-    // Write DQ codes accepted by the PHY, registered once
-    input logic               applied_valid,
-    input logic [ RANK_W-1:0] applied_rank,
-    input logic [ BYTE_W-1:0] applied_byte,
-    input logic [DELAY_W-1:0] applied_value,
+    // Write DQ codes accepted by the PHY and the output register, registered once
+    input logic                       applied_valid,
+    input code_source_e               applied_source,
+    input logic         [ RANK_W-1:0] applied_rank,
+    input logic         [ BYTE_W-1:0] applied_byte,
+    input logic         [DELAY_W-1:0] applied_value,
+    input logic                       codes_waiting,
 
     output logic [RANKS-1:0][BYTES-1:0] drift_write,
     output logic [RANKS-1:0][BYTES-1:0] collapse,
@@ -46,8 +48,7 @@ module ow_trn_track_window
   // Probes of the window's rank
   // ==========================================================================
   // A rank that was not trained since reset uses half the minimum write
-  // width. The offset is at least one tap, so a probe never equals the
-  // center unless it is clipped at the field end.
+  // width. The offset is at least one tap.
   logic [BYTES-1:0][DELAY_W-1:0]              probe_left;
   logic [BYTES-1:0][DELAY_W-1:0]              probe_right;
   logic [BYTES-1:0]                           byte_ok;
@@ -80,17 +81,47 @@ module ow_trn_track_window
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window.byte_ok     <= '0;
-      window.center      <= '0;
-      window.probe_left  <= '0;
-      window.probe_right <= '0;
+      window.byte_ok <= '0;
     end else begin
-      window.byte_ok     <= byte_ok;
-      window.center      <= center_q[window.rank];
-      window.probe_left  <= probe_left;
-      window.probe_right <= probe_right;
+      window.byte_ok <= byte_ok;
     end
   end
+
+  // ==========================================================================
+  // Latch of the window's centers
+  // ==========================================================================
+  // The waiting flag is registered with the applied code, so when it shows
+  // an empty output register every code transferred before has reached
+  // center_q. Overrides are held from the window's request on, and the
+  // window sends no probe before the latch.
+  logic                          latch;
+  logic                          latched_q;
+  logic [BYTES-1:0][DELAY_W-1:0] latched_center_q;
+  logic [BYTES-1:0][DELAY_W-1:0] latched_left_q;
+  logic [BYTES-1:0][DELAY_W-1:0] latched_right_q;
+
+  assign latch = window.opened && !latched_q && !codes_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latched_q        <= 1'b0;
+      latched_center_q <= '0;
+      latched_left_q   <= '0;
+      latched_right_q  <= '0;
+    end else begin
+      latched_q <= window.opened && (latched_q || latch);
+      if (latch) begin
+        latched_center_q <= center_q[window.rank];
+        latched_left_q   <= probe_left;
+        latched_right_q  <= probe_right;
+      end
+    end
+  end
+
+  assign window.latched     = latched_q;
+  assign window.center      = latched_center_q;
+  assign window.probe_left  = latched_left_q;
+  assign window.probe_right = latched_right_q;
 
   // ==========================================================================
   // Decision
@@ -117,7 +148,7 @@ module ow_trn_track_window
       logic signed [DIFF_W-1:0] moved;
       logic signed [DIFF_W-1:0] reach;
       logic in_field;
-      center = center_q[window.rank][byte_index];
+      center = latched_center_q[byte_index];
       trained = trained_q[window.rank][byte_index];
       decide_ok[byte_index] = !drift_q[window.rank][byte_index] &&
           !collapse_q[window.rank][byte_index];
@@ -154,87 +185,16 @@ module ow_trn_track_window
   // ==========================================================================
   // Centers and trained values
   // ==========================================================================
-  // Outside training, a write DQ code that is not the byte's center is either
-  // a probe of a window or an override, which becomes the trained value. The
-  // code does not tell the two apart, so a code equal to a probe of the
-  // window's rank is held back. The next window result of that rank shows it
-  // was a probe and drops it. If none comes within PROBE_HOLD cycles, or the
-  // window moves to another rank, it was an override and is taken late.
-  localparam int unsigned PROBE_HOLD = 256;
-  localparam int unsigned HOLD_W = $clog2(PROBE_HOLD + 1);
-
-  logic                           applied_training;
-  logic                           applied_probe;
-  logic                           applied_center;
-  logic                           applied_override;
-  logic [ BYTES-1:0]              applied_hit;
-  logic [ BYTES-1:0]              held_back_q;
-  logic [ BYTES-1:0][DELAY_W-1:0] held_value_q;
-  logic [RANK_W-1:0]              held_rank_q;
-  logic [HOLD_W-1:0]              hold_q;
-  logic                           held_commit;
-
-  always_comb begin
-    applied_probe  = 1'b0;
-    applied_center = 1'b0;
-    applied_hit    = '0;
-    for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-      if (applied_byte == BYTE_W'(byte_index)) begin
-        applied_hit[byte_index] = applied_valid;
-        applied_probe = applied_rank == window.rank &&
-            (applied_value == window.probe_left[byte_index] ||
-             applied_value == window.probe_right[byte_index]);
-        applied_center = applied_value == center_q[applied_rank][byte_index];
-      end
-    end
-  end
+  // During training every write DQ code sets the center. Outside training
+  // only an override does, and it also becomes the trained value. Probe and
+  // restore codes are sweep codes and leave both alone, and the decision
+  // sets the center of the window's rank.
+  logic applied_training;
+  logic applied_override;
 
   assign applied_training = applied_valid && training[applied_rank];
-  assign applied_override = applied_valid && !training[applied_rank] && !applied_probe &&
-      !applied_center;
-  assign held_commit = |held_back_q && !window.result &&
-      (hold_q == '0 || window.rank != held_rank_q);
-
-  // Codes held back
-  logic [BYTES-1:0] held_next;
-
-  always_comb begin
-    held_next = held_back_q;
-    if (window.result || held_commit) begin
-      held_next = '0;
-    end
-    if (applied_valid && !training[applied_rank]) begin
-      if (applied_probe && !applied_center) begin
-        held_next = held_next | applied_hit;
-      end else if (applied_rank == held_rank_q) begin
-        held_next = held_next & ~applied_hit;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_back_q <= '0;
-      held_rank_q <= '0;
-      hold_q      <= '0;
-    end else begin
-      held_back_q <= held_next;
-      if (applied_valid && !training[applied_rank] && applied_probe && !applied_center) begin
-        held_rank_q <= applied_rank;
-        hold_q      <= HOLD_W'(PROBE_HOLD);
-      end else if (hold_q != '0) begin
-        hold_q <= hold_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-      if (applied_hit[byte_index] && applied_probe) begin
-        held_value_q[byte_index] <= applied_value;
-      end
-    end
-  end
+  assign applied_override = applied_valid && !training[applied_rank] &&
+      applied_source == SOURCE_OVERRIDE;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -248,12 +208,6 @@ module ow_trn_track_window
       end
       if (window.result) begin
         center_q[window.rank] <= decided;
-      end
-      for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-        if (held_commit && held_back_q[byte_index]) begin
-          center_q[held_rank_q][byte_index]  <= held_value_q[byte_index];
-          trained_q[held_rank_q][byte_index] <= held_value_q[byte_index];
-        end
       end
       if (applied_training || applied_override) begin
         center_q[applied_rank][applied_byte] <= applied_value;
