@@ -33,6 +33,7 @@ WRITE_HALF     = 20     # half width of a write eye at the rank's VrefDQ optimum
 VREF_SLOPE_NUM = 3      # half width lost per Vref code of offset is 3/2 tap
 VREF_SLOPE_DEN = 2
 GATE_WINDOW    = 64     # data is lost when the gate is this far from the preamble middle
+GATE_OUT_OF_REACH = 2048 + 128   # round trip past the gate field, no preamble seen
 PHY_READ_VREF_DEFAULT = 32
 
 # Early and late samplers sit half an eye width either side of the sample
@@ -128,7 +129,7 @@ class SkewSet:
     def __init__(self, seed=1, ranks=1, mission_mr6=MR_MISSION[6], far_read_vref=(),
                  fly_by_over_ck=(), fly_by_top=(), dead_read=(), dead_write=(),
                  narrow_read=(), narrow_write=(), read_vref_optimum=None, dead_wl=(),
-                 dead_gate=()):
+                 dead_gate=(), narrow_read_bytes=(), narrow_write_bytes=()):
         rng = random.Random(seed)
         self.seed = seed
         self.ranks = ranks
@@ -196,10 +197,28 @@ class SkewSet:
             self.read_half[rank][bit] = half
         for rank, bit, half in narrow_write:
             self.write_half[rank][bit] = half
+        for rank, byte, half in narrow_read_bytes:
+            for bit in range(byte * 8, byte * 8 + 8):
+                self.read_half[rank][bit] = half
+
+        # A byte in narrow_write_vref has its own write half width at every
+        # VrefDQ value except one, where the eye is as the rank's.
+        self.narrow_write_vref = {(rank, byte): (half, open_vref)
+                                  for rank, byte, half, open_vref in narrow_write_bytes}
 
         # dead bytes: a leveling sample stuck at 0, a DQS that never shows a preamble
         self.dead_wl = set(dead_wl)
         self.dead_gate = set(dead_gate)
+
+    def write_half_at(self, rank, bit, vref):
+        narrow = self.narrow_write_vref.get((rank, bit // 8))
+        if narrow is not None and vref != narrow[1]:
+            return narrow[0]
+        return self.half_width(self.write_half[rank][bit], vref, self.write_vref_optimum[rank])
+
+    def gate_out_of_reach(self, rank, byte):
+        """Moves the byte's read preamble past the end of the gate field."""
+        self.round_trip[rank][byte] = GATE_OUT_OF_REACH
 
     @staticmethod
     def half_width(base, vref, optimum):
@@ -426,6 +445,8 @@ class PhyCore:
         self.codes = [self._initial_codes(r, initial_codes) for r in range(RANKS)]
         self.pending_codes = deque()
         self.code_log = []
+        self.presented_log = []
+        self.code_delay = None
         self.version = [0] * RANKS
         self.read_ramps = [[None] * BYTES for _ in range(RANKS)]
         self.gate_ramps = [[None] * BYTES for _ in range(RANKS)]
@@ -532,7 +553,12 @@ class PhyCore:
             self.codes[rank][kind][index] = value
             self.version[rank] += 1
 
-    def code_ready(self):
+    def code_ready(self, waited=None):
+        """Ready for the next cycle. With code_delay set, a code is taken
+        exactly code_delay cycles after the cycle in which it was first seen
+        (waited counts the cycles seen so far), else at random."""
+        if self.code_delay is not None:
+            return 1 if waited is not None and waited + 1 >= self.code_delay else 0
         return 1 if self.rng.random() < self.ready_probability else 0
 
     # ------------------------------------------------------------------------
@@ -749,7 +775,6 @@ class PhyCore:
         skews = self.skews
         if write:
             vref = self.ranks[rank].vref_dq
-            optimum = skews.write_vref_optimum[rank]
             for byte in range(BYTES):
                 if abs(codes[CODE_WL][byte] - skews.fly_by[rank][byte]) >= TAPS_PER_CK // 2:
                     bad |= 0xFF << (byte * 8)
@@ -757,7 +782,7 @@ class PhyCore:
                 shift = self.drift(self.write_ramps, rank, byte, cycle)
                 base = codes[CODE_WR_DQ][byte]
                 for index in range(byte * 8, byte * 8 + 8):
-                    half = skews.half_width(skews.write_half[rank][index], vref, optimum)
+                    half = skews.write_half_at(rank, index, vref)
                     allowed = self._marginal(base + codes[CODE_WR_DESKEW][index],
                                              skews.write_center[rank][index] + shift, half)
                     if allowed is not None and self.rng.randrange(3) - 1 not in allowed:
@@ -1103,6 +1128,7 @@ class PhyDriver:
         self.unknown = 0
         self.in_reset = False
         self.paused = False
+        self.presented = None
 
     def start(self):
         import cocotb
@@ -1134,13 +1160,22 @@ class PhyDriver:
             core.cycle = cycle
             if self.reset is not None and not int(self.reset.value):
                 self.in_reset = True
+                self.presented = None
                 continue
             self.in_reset = False
 
             # code channel
-            if self.ready and value_of(valid_handle):
+            valid = value_of(valid_handle)
+            if valid and self.presented is None:
+                self.presented = cycle
+                core.presented_log.append((cycle, int(port["code_rank"].value),
+                                           int(port["code_kind"].value),
+                                           int(port["code_index"].value),
+                                           int(port["code_value"].value)))
+            if self.ready and valid:
                 core.code(cycle, int(port["code_rank"].value), int(port["code_kind"].value),
                           int(port["code_index"].value), int(port["code_value"].value))
+                self.presented = None
 
             # commands
             cs_n = value_of(cs_handle)
@@ -1202,7 +1237,7 @@ class PhyDriver:
             if cycle & 15 == 0 or self.phyupd_state or self.ctrlupd_ack:
                 self._updates(cycle)
 
-            ready = core.code_ready()
+            ready = core.code_ready(None if self.presented is None else cycle - self.presented)
             if ready != self.ready:
                 port["code_ready"].value = ready
                 self.ready = ready
