@@ -1,0 +1,250 @@
+# ============================================================================
+# test_trn_overrides.py : write DQ overrides around tracking windows
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from trn_checks import check, report
+from trn_env import CTRL_TRACK_EN, IRQ_DRIFT, TrnEnv
+from trn_phy import BYTES, CODE_WR_DQ, MR_MISSION, SkewSet
+
+INTERVAL     = 400
+SLOW_INTERVAL = 1000
+WRITE_MIN    = 16
+GUARD        = 1
+OFFSET       = WRITE_MIN // 2 - GUARD
+CENTER       = 60
+PHY_DELAY    = 15
+WRITE_LIMIT  = 2
+TRACK_LIMITS = 0x20 | 0x80 << 8     # READ_LIMIT and GATE_LIMIT at their defaults
+
+
+def flat_skews(seed, half, center=CENTER):
+    """Every write eye centered on one code with one half width, at the
+    mission VrefDQ, so the loaded write DQ code is the center and every
+    write deskew 0."""
+    skews = SkewSet(seed)
+    for rank in range(4):
+        skews.write_vref_optimum[rank] = MR_MISSION[6] & 0x3F
+        skews.write_center[rank] = [center] * len(skews.write_center[rank])
+        skews.write_half[rank] = [half] * len(skews.write_half[rank])
+    return skews
+
+
+class Windows:
+    """Request, grant and release cycles of every tracking window."""
+
+    def __init__(self, env, interval):
+        self.env = env
+        self.interval = interval
+        self.requests = []
+        self.done = []
+        self.grant = None
+        self.previous = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            request = int(dut.ctl_dfi_phymstr_req.value)
+            ack = int(dut.ctl_dfi_phymstr_ack.value)
+            window = int(dut.ctl_dfi_phymstr_type.value) == 0
+            cycle = self.env.cycle
+            if request and not self.previous and window:
+                self.requests.append(cycle)
+            if request and ack and window and self.grant is None:
+                self.grant = cycle
+            elif self.grant is not None and not request:
+                self.done.append((self.grant, cycle))
+                self.grant = None
+            self.previous = request
+
+    def after(self, cycle):
+        """The first window released after a cycle, or None."""
+        return next(((grant, release) for grant, release in self.done if release > cycle), None)
+
+    def next_request(self, margin):
+        """The predicted request of the first window at least margin cycles
+        ahead, one interval after the last request."""
+        due = self.requests[-1] + self.interval
+        while due - self.env.cycle < margin:
+            due += self.interval
+        return due
+
+
+async def tracked_rank(dut, skews, limits=None, interval=INTERVAL, **options):
+    env = TrnEnv(dut, skews=skews, watchdog=400_000, **options)
+    await env.reset()
+    await env.program_timing()
+    await env.write("IRQ_ENABLE", 0xFF)
+    if limits is not None:
+        await env.write("TRACK_LIMIT", limits)
+    await env.load_codes(0, skews.trained_codes(0))
+    await env.write("RANKS", 0x1 | env.present << 4 | 0x1 << 8)
+    await env.cycles(40)
+    windows = Windows(env, interval)
+    await env.write("TRACK_WIN", interval)
+    await env.write("CTRL", CTRL_TRACK_EN)
+    while len(windows.done) < 2:
+        await env.cycles(50)
+    return env, windows
+
+
+async def override_at(env, byte, value, start):
+    """CODE_DATA write of a byte's write DQ code whose access begins in the
+    given cycle. Returns that cycle."""
+    await env.write("CODE_SEL", byte | CODE_WR_DQ << 8)
+    while env.cycle < start:
+        await RisingEdge(env.dut.clk)
+    begun = env.cycle
+    await env.access("CODE_DATA", value)
+    return begun
+
+
+def transfers(env, byte, since, until):
+    return [(cycle, value) for cycle, rank, kind, index, value in env.core.code_log
+            if rank == 0 and kind == CODE_WR_DQ and index == byte and since <= cycle <= until]
+
+
+async def window_on_override(env, windows, byte, value, begun, problems, what):
+    """The override's transfer, then the first window released after it:
+    the byte's probes are value -+ OFFSET and its decision is value, and the
+    PHY and the master copy hold value afterwards. Returns the cycles from
+    that window's grant to the transfer."""
+    while True:
+        moved = transfers(env, byte, begun, env.cycle)
+        transfer = next((cycle for cycle, code in moved if code == value), None)
+        if transfer is not None and windows.after(transfer) is not None:
+            break
+        await env.cycles(16)
+    grant, release = windows.after(transfer)
+    await env.cycles(8)
+    codes = [code for cycle, code in transfers(env, byte, transfer + 1, release)]
+    want = [value - OFFSET, value + OFFSET, value]
+    held = env.core.settled_codes(0)[CODE_WR_DQ][byte]
+    copy = await env.read_code(0, CODE_WR_DQ, byte)
+    env.dut._log.info("%s: byte %d override %d transferred in cycle %d, window grant %d "
+                      "release %d, window codes %s, PHY %d, master copy %d", what, byte, value,
+                      transfer, grant, release, codes, held, copy)
+    check(codes == want and held == value and copy == value, problems,
+          f"{what}: override of byte {byte} to {value} transferred {transfer - grant:+} cycles "
+          f"from the grant, window codes {codes} (expected {want}), PHY {held}, master copy "
+          f"{copy}")
+    return transfer - grant
+
+
+# ============================================================================
+# Override transferred between a window's grant and its probes
+# ============================================================================
+@cocotb.test()
+async def override_in_grant(dut):
+    """Every write eye is 61 taps wide around 60, so every probe passes. The
+    PHY takes each code 15 cycles after it is presented and the controller
+    acks at once. In 14 windows an override of one byte's write DQ code
+    to 2 taps above the code the PHY holds (60 to 62 the first time) is
+    presented 2 to 15 cycles before the window's
+    request, so it is transferred up to 13 cycles after the grant. It must
+    be counted in the window's center: probes at the override -+ 7, the
+    override as decision, and the override in the PHY and the master copy
+    afterwards. A window takes about 500 cycles with this PHY, so the
+    interval is 1,000 cycles, to leave room for an override before a
+    request rather than only in the few cycles after a hand-back."""
+    problems = []
+    skews = flat_skews(int(cocotb.RANDOM_SEED), 30)
+    env, windows = await tracked_rank(dut, skews, interval=SLOW_INTERVAL,
+                                      ready_probability=1.0)
+    env.core.code_delay = PHY_DELAY
+
+    # cycles from the start of a CODE_DATA access to the code's presentation
+    await env.write("CODE_SEL", 0 | CODE_WR_DQ << 8)
+    start = windows.next_request(200) - 150
+    seen = len(env.core.presented_log)
+    begun = await override_at(env, 0, CENTER + 2, start)
+    await env.cycles(4)
+    presented = next(cycle for cycle, rank, kind, index, value in env.core.presented_log[seen:]
+                     if kind == CODE_WR_DQ and index == 0)
+    latency = presented - begun
+    await window_on_override(env, windows, 0, CENTER + 2, begun, problems, "calibration")
+
+    offsets = []
+    for attempt in range(14):
+        byte = (attempt + 1) % BYTES
+        value = env.core.settled_codes(0)[CODE_WR_DQ][byte] + 2
+        lead = 2 + attempt
+        start = windows.next_request(60) - lead - latency
+        begun = await override_at(env, byte, value, start)
+        offsets.append(await window_on_override(env, windows, byte, value, begun, problems,
+                                                f"attempt {attempt}, lead {lead}"))
+    inside = [offset for offset in offsets if 1 <= offset <= 11]
+    dut._log.info("override transfers from the grant: %s, %d of them 1 to 11 cycles after",
+                  offsets, len(inside))
+    check(len(inside) >= 5, problems,
+          f"only {len(inside)} overrides transferred 1 to 11 cycles after a grant: {offsets}")
+    report(env, problems, dut._log)
+
+
+# ============================================================================
+# Overrides at a probe's value or at the present value
+# ============================================================================
+@cocotb.test()
+async def override_probe_value(dut):
+    """Every write eye is 81 taps wide around 60. Between two windows an
+    override sets one byte's write DQ code to its present value plus or
+    minus the probe offset (7). The next window must probe around the
+    override, decide it and leave it in the PHY and the master copy."""
+    problems = []
+    skews = flat_skews(int(cocotb.RANDOM_SEED), 40)
+    env, windows = await tracked_rank(dut, skews, ready_probability=1.0)
+    for attempt in range(6):
+        byte = attempt
+        value = CENTER + (OFFSET if attempt % 2 == 0 else -OFFSET)
+        start = windows.next_request(200) - 120
+        begun = await override_at(env, byte, value, start)
+        await window_on_override(env, windows, byte, value, begun, problems,
+                                 f"attempt {attempt}")
+    report(env, problems, dut._log)
+
+
+@cocotb.test()
+async def override_at_limit(dut):
+    """WRITE_LIMIT is 2. Byte 4's write eye is 17 taps wide around 60, so a
+    probe 7 taps out fails once the eye has moved. The eye moves to 62 and
+    the windows follow it to the limit. An override then writes 62, the
+    present value, which makes it the trained value, and the eye moves to
+    64. The code must follow to 64 with no drift flag."""
+    problems = []
+    byte = 4
+    skews = flat_skews(int(cocotb.RANDOM_SEED), 40)
+    for rank in range(4):
+        for bit in range(byte * 8, byte * 8 + 8):
+            skews.write_half[rank][bit] = 8
+    env, windows = await tracked_rank(dut, skews, limits=TRACK_LIMITS | WRITE_LIMIT << 24,
+                                      ready_probability=1.0)
+
+    async def follow(target, what):
+        for _ in range(40):
+            await env.cycles(INTERVAL)
+            if env.core.settled_codes(0)[CODE_WR_DQ][byte] == target:
+                break
+        held = env.core.settled_codes(0)[CODE_WR_DQ][byte]
+        flags = await env.read("DRIFT_FLAG0")
+        dut._log.info("%s: byte %d at %d, DRIFT_FLAG0 %#x", what, byte, held, flags)
+        check(held == target and flags == 0, problems,
+              f"{what}: byte {byte} write DQ {held}, expected {target}, DRIFT_FLAG0 {flags:#x}")
+
+    for bit in range(byte * 8, byte * 8 + 8):
+        skews.write_center[0][bit] = CENTER + WRITE_LIMIT
+    await follow(CENTER + WRITE_LIMIT, "eye moved to the limit")
+
+    value = CENTER + WRITE_LIMIT
+    begun = await override_at(env, byte, value, windows.next_request(200) - 120)
+    await window_on_override(env, windows, byte, value, begun, problems, "override at 62")
+
+    for bit in range(byte * 8, byte * 8 + 8):
+        skews.write_center[0][bit] = CENTER + 2 * WRITE_LIMIT
+    await follow(CENTER + 2 * WRITE_LIMIT, "eye moved past the old limit")
+    irq_status = await env.read("IRQ_STATUS")
+    check(not irq_status & IRQ_DRIFT, problems, f"IRQ_STATUS {irq_status:#x} with DRIFT")
+    report(env, problems, dut._log)
