@@ -230,15 +230,15 @@ T32   A write eye drifting 1 tap per 50,000 cycles with GUARD 4.  high         W
 T33   The window decided from the tracker's current write DQ      high         Each byte's center is latched at the window's start, once   trn_track_window, trn_track_write
       value, which its own right probe had overwritten. A byte                 the code output register is empty, and the decision is
       whose probes both passed was restored to the right probe,                taken from it. Probe transfers change neither the current
-      16 taps off center.                                                      nor the trained value, only the restore does.
+      16 taps off center.                                                      nor the trained value. The decision sets the current one.
 T34   A PHY that returns reads 30 cycles after the enable, which  medium       The right probe's codes go out once the left write's last   trn_track_write, trn_window_slow_return*
       the specification allows. The right probe waited for the                 data enable has passed, about 51 + R cycles. The 96-cycle
       left read, so the window took 55 + 2R = 115 cycles against               bound is stated for a read latency up to 30 cycles.
       96.
 T35   The PHY stalls ready while an override waits in the output  medium       A waiting step is dropped when a sweep code or an override  trn_track_override,
       register, and a tracking step computed from the old code                 of the same code is transferred. The override buffer is     trn_track_step_after_override*,
-      follows it and undoes it. An override presented before a                 held from a window's request to its hand-back or refusal,   trn_window_override_pending*
-      window's grant went out inside the window and was                        and the first probe code waits for an empty output
+      follows it and undoes it. An override presented before a                 held from a window's request to its hand-back or refusal,   trn_override_in_grant,
+      window's grant went out inside the window and was                        and the first probe code waits for an empty output          trn_track_late_dq
       overwritten.                                                             register.
 T36   START accepted in the cycle a window falls due. BUSY is     medium       A window is requested only with BUSY clear and no START     trn_seq_window, trn_window_start_same_cycle*
       set only in the next cycle, so the window raised a type-0                accepted in that cycle. A START during a pending window
