@@ -16,23 +16,25 @@ Expected codes come from the model's skews, never from the design.
 
 The testbench files are listed in the table below.
 
-==============================  ===============================================
-File                            Contents
-==============================  ===============================================
-``dv/models/trn_phy.py``        PHY and DDR4 DRAM model, skew sets, expected
-                                codes, a plain Python training loop for the
-                                model's self-check
-``dv/models/trn_ctl.py``        DFI controller model with its data scoreboard
-``dv/tests/trn_env.py``         clock, reset, APB, register map, run helpers,
-                                interrupt monitor and cycle watchdog
-``dv/tests/test_trn_top.py``    DFI path, ownership, abort, reset, registers
-``dv/tests/test_trn_read.py``   read-side training against the model
-``dv/tests/test_trn_write.py``  write-side training, failure masks over ranks,
-                                training time, refresh, accuracy over skew sets
-``dv/tests/test_trn_drift.py``  read and write tracking, drift limits
-``dv/tests/trn_checks.py``      run helpers and accuracy checks of the write
-                                and drift tests
-==============================  ===============================================
+==================================  ===============================================
+File                                Contents
+==================================  ===============================================
+``dv/models/trn_phy.py``            PHY and DDR4 DRAM model, skew sets, expected
+                                    codes, a plain Python training loop for the
+                                    model's self-check
+``dv/models/trn_ctl.py``            DFI controller model with its data scoreboard
+``dv/tests/trn_env.py``             clock, reset, APB, register map, run helpers,
+                                    interrupt monitor and cycle watchdog
+``dv/tests/test_trn_top.py``        DFI path, ownership, abort, reset, registers
+``dv/tests/test_trn_read.py``       read-side training against the model
+``dv/tests/test_trn_write.py``      write-side training, failure masks over ranks,
+                                    training time, refresh, accuracy over skew sets
+``dv/tests/test_trn_drift.py``      read and write tracking, drift limits
+``dv/tests/test_trn_restore.py``    codes kept by lanes that fail a step
+``dv/tests/test_trn_overrides.py``  write DQ overrides around tracking windows
+``dv/tests/trn_checks.py``          run helpers and accuracy checks of the write
+                                    and drift tests
+==================================  ===============================================
 
 The clock is 3,200 ps. Every test has a cycle watchdog, so a hang fails.
 
@@ -66,7 +68,9 @@ read return                        whole burst 8 cycles after the first read
                                    enable phase
 write-leveling sample              ``ceil(tWLO/4) + 1`` cycles after the
                                    strobe
-code channel ready                 random, 70 % of cycles
+code channel ready                 random, 70 % of cycles, or exactly a set
+                                   number of cycles after a code is first
+                                   presented
 =================================  ============================================
 
 With the samplers at half an eye width, ``phase_early`` is set when the
@@ -100,7 +104,9 @@ write Vref optimum     mission value 24 plus -6 to +6, within 16 to 30
 A skew set can also mark a byte of a rank dead for write leveling (its
 sample is always 0, so it has no transition) or for the gate (its DQS level
 is always 1 and its read data is random, so it has no preamble), besides dead
-and narrow bits.
+and narrow bits. A test can also narrow every read eye of a byte, narrow
+every write eye of a byte at all VrefDQ values but one, and move a byte's
+round trip past the end of the gate field.
 
 2.3 DDR4 rules checked
 ----------------------
@@ -265,6 +271,40 @@ trn_drift_idle_windows           no traffic for 120,000 cycles, read drift of
                                  read sample points within 2 taps (with the
                                  defaults two reads per 12,288 cycles follow
                                  far slower drift only)
+trn_restore_gate_abort_32,       an override of byte 3's gate code, then a GATE
+_64 and _128                     run aborted once the byte has taken coarse
+                                 point 32, 64 or 128, then WL and GATE with the
+                                 byte's preamble out of reach: GATE fails byte
+                                 3 alone, which gets back the point CODE_DATA
+                                 read, in the master copy and the PHY
+trn_restore_gate_override        as above after a clean WL and GATE run and an
+                                 override of 1603: the byte gets back 1603
+trn_restore_rd_vref              every step, byte 5 with 11-tap read eyes at
+                                 its best read Vref (32) and every read Vref
+                                 set to 32 by override: RD_VREF fails byte 5
+                                 alone, which keeps read Vref 32 and the read
+                                 DQS code and deskews of RD_EYE (sample points
+                                 within 1 tap)
+trn_restore_wr_vref and          every step, or every step but WR_EYE, byte 5
+_no_eye                          with 11-tap write eyes at every VrefDQ but the
+                                 mission value and a scan of odd values:
+                                 WR_VREF fails the nine bytes and no bit, no
+                                 write code after the scan but a restore, write
+                                 codes and edges as before the step
+trn_override_in_grant            a PHY that takes each code 15 cycles after it
+                                 is presented, 61-tap write eyes, INTERVAL
+                                 1,000: overrides presented 2 to 15 cycles
+                                 before a window's request are counted in the
+                                 window's center, probes at the override -+ 7,
+                                 the override decided and kept
+trn_override_probe_value         81-tap write eyes, INTERVAL 400: an override
+                                 of the present write DQ code plus or minus 7
+                                 between two windows is the next window's
+                                 center and is kept
+trn_override_at_limit            WRITE_LIMIT 2, a 17-tap eye moved to the limit
+                                 and followed there, an override of the present
+                                 value, then the eye moved two more taps: the
+                                 code follows with no drift flag
 ===============================  ==============================================
 
 The write tests use reduced sweeps in CI: N = 4 with vote limit 0 and the
