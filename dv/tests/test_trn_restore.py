@@ -32,10 +32,6 @@ NARROW_BYTE = 5
 ODD_WR_VREF = vref_value(9, 8, 2)
 
 
-def codes_of(env, rank, kind, indexes):
-    return [env.core.settled_codes(rank)[kind][index] for index in indexes]
-
-
 async def copy_matches_phy(env, rank, kinds, problems, what):
     """CODE_DATA of every lane of the kinds against what the PHY holds."""
     held = env.core.settled_codes(rank)
