@@ -51,7 +51,6 @@ test      trn_track_write                     The write sample points reach 3 ta
 target    Write tracking                      ``make trn-full`` (trn_track_write_full, 600,000 cycles, two ranks, 1 tap per 50,000 cycles) measures a worst write sample point of 3 taps in 1,091 of 5,452 samples, against the target of 2, with windows of 92 cycles taking 0.74% of the cycles and no mission error. Two settings were tried: GUARD 4 left 4 taps and GUARD 1, now the reset value, leaves 3.
 weakness  Window length margin                A tracking window takes 92 cycles from the grant to the release against the bound of 96, with the PHY model's read latency of 8 cycles. The specification allows the PHY a read latency of up to 30 cycles, and each cycle of latency lengthens the window by one, so a PHY slower than about 12 cycles makes the window longer than 96 cycles. No window test runs at a longer latency.
 weakness  Restore of a failing lane           A lane that fails a step gets back the codes that the sequencer itself last wrote for it (zero after reset). A code changed since by a software override or a tracking step is not known to the sequencer, so the lane returns to the older value. The write-leveling cycle select takes its base from the same copy when write leveling is not part of the run.
-weakness  Read steps found by value           The tracker tells the transfer of its own read DQS or gate step from another code of the lane by the step's value, not by the source that the applied monitor carries. An override with the value of a step that the code channel has taken and not yet transferred would count as the step and not become the trained value. By reasoning this cannot happen through the code channel, which transfers in order and keeps a step out while an override of its lane waits. No test tries it.
 weakness  Epoch width                         The code epoch is two bits wide. It is exact only under the specification's spacing of read-code overrides of at least 36 cycles. Four overrides of one byte within one read round trip could let one old burst vote once.
 weakness  Read tracking without reads         Two window reads per interval follow read drift of about one tap per 197,000 cycles at the default settings with two ranks, so the read-tracking target needs mission reads (at least one burst per 16 cycles to each tracked rank, as the specification states). trn_drift_idle_windows shows the windows keeping reads centered with no mission traffic at an interval of 2,048 cycles and a threshold of 2, not at the defaults.
 weakness  Refresh contract in the testbench   The controller model resumes its refresh schedule with nothing postponed after the hand-back of a training grant, where the specification's contract counts one refresh as postponed. The DRAM model allows one refresh beyond the eight owed or pulled in, because its interval grid has another phase than the block's and the controller's.

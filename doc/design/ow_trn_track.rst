@@ -77,26 +77,23 @@ a 13-bit limit compare per lane, in parallel.
 ==================
 
 Requests are served round robin into the step output register, and the
-step value is the lane's current value plus or minus one at that time. A
-lane is *sent* once its step is taken by the code channel. The applied
-monitor is registered once (stage A1) and again (stage A2). The epoch of a
-byte advances at the edge that ends cycle *a* + 2 for every read DQS or gate
-code accepted in cycle *a*, so the epoch port shows the new epoch from cycle
-*a* + 3, as the DFI path requires. Votes of the byte are dropped in A1 and
-A2, and from *a* + 3 the epoch compare drops every older burst. A lane
-therefore sends exactly one step per threshold crossing, whatever the code
-channel's and PHY's delays.
+step value is the lane's current value plus or minus one at that time. The
+applied monitor is registered once (stage A1) and again (stage A2). The
+epoch of a byte advances at the edge that ends cycle *a* + 2 for every read
+DQS or gate code accepted in cycle *a*, so the epoch port shows the new
+epoch from cycle *a* + 3, as the DFI path requires. Votes of the byte are
+dropped in A1 and A2, and from *a* + 3 the epoch compare drops every older
+burst. A lane therefore sends exactly one step per threshold crossing,
+whatever the code channel's and PHY's delays.
 
-A code of a sent lane is its step when it carries the step's value, because
-nothing else changes the lane's current value while the step is out, and the
-step clears the lane's busy bit with the advance. Any other read DQS or gate
-code clears the lane's counter and ends the lane's step: a request not yet
-offered is dropped, a sent lane is no longer sent, and a step that sits in
-the output register in the cycle after the acceptance is void, so taking it
-does not make the lane sent. The code channel drops a step of a lane that it
-takes in the cycle another source's code of the lane is accepted or in the
-next one, or that waits then, so the overtaken step never reaches the PHY.
-Outside training such a code becomes the lane's trained value.
+The applied monitor gives the source of every code. A step's transfer
+clears the lane's busy bit with the advance. A read DQS or gate code of
+another source clears the lane's counter and drops a request not yet
+offered. The code channel drops a step of a lane that it takes in the cycle
+another source's code of the lane is accepted or in the next one, or that
+waits then, so the overtaken step never reaches the PHY, and its lane's
+busy bit clears with the other code's advance. Outside training a code of
+another source becomes the lane's trained value.
 
 Current values follow every accepted code of the three tracked kinds. When a
 rank's training ends, the rank turns trackable or software writes its LOAD
@@ -141,8 +138,6 @@ its flags, which releases the held lanes.
 6 Limits
 ========
 
-- An override whose value equals the sent step's value is taken as the
-  step, so it does not become the trained value.
 - The epoch has four values. Four transfers of one byte's read codes within
   one read round trip let one older burst vote.
 

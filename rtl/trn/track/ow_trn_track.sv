@@ -57,7 +57,6 @@ module ow_trn_track
   lane_mask_t                                                             busy_q;
   lane_mask_t                                                             request_q;
   lane_mask_t                                                             request_up_q;
-  lane_mask_t                                                             sent_q;
   lane_mask_t                                                             held_q;
 
   // ==========================================================================
@@ -141,53 +140,22 @@ module ow_trn_track
     applied_source_q <= applied.source;
   end
 
-  // Every read DQS or gate code advances its byte's epoch. A code of a lane
-  // with a step sent is that step when it carries the step's value, which is
-  // the lane's current value plus or minus one, because nothing else changes
-  // the current value while the step is out. Any other code clears the lane's
-  // counter and ends its step: the code channel drops a step of a lane that
-  // another source has overtaken, so the step will never be applied. Outside
-  // training such a code is an override and becomes the trained value.
-  logic                                    applied_lane;
-  logic       [LANE_KINDS-1:0]             applied_kind_hit;
-  logic                                    applied_step;
-  logic                                    applied_other;
-  logic                                    applied_override;
-  lane_mask_t                              cancel;
-
-  // Lane state of the applied code's byte
-  logic       [LANE_KINDS-1:0][CODE_W-1:0] applied_current;
-  logic       [LANE_KINDS-1:0]             applied_sent;
-  logic       [LANE_KINDS-1:0]             applied_up;
-
-  always_comb begin
-    applied_current = '0;
-    applied_sent    = '0;
-    applied_up      = '0;
-    for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-      if (applied_byte_q == BYTE_W'(byte_index)) begin
-        applied_current[KIND_READ] = CODE_W'(read_current_q[applied_rank_q][byte_index]);
-        applied_current[KIND_GATE] = gate_current_q[applied_rank_q][byte_index];
-        applied_sent               = sent_q[applied_rank_q][byte_index];
-        applied_up                 = request_up_q[applied_rank_q][byte_index];
-      end
-    end
-  end
+  // Every read DQS or gate code advances its byte's epoch. A code of another
+  // source clears the lane's counter and ends its step, because the code
+  // channel drops a step of a lane that another source has overtaken. Outside
+  // training such a code becomes the trained value.
+  logic                        applied_lane;
+  logic       [LANE_KINDS-1:0] applied_kind_hit;
+  logic                        applied_other;
+  logic                        applied_override;
+  lane_mask_t                  cancel;
 
   always_comb begin
     applied_kind_hit = '0;
     applied_kind_hit[KIND_READ] = applied_kind_q == CODE_RD_DQS;
     applied_kind_hit[KIND_GATE] = applied_kind_q == CODE_GATE;
     applied_lane = applied_valid_q && |applied_kind_hit;
-    applied_step = 1'b0;
-    for (int kind = 0; kind < LANE_KINDS; kind++) begin
-      if (applied_kind_hit[kind] && applied_sent[kind] &&
-          applied_value_q == (applied_up[kind] ? applied_current[kind] + 1'b1 :
-                                                 applied_current[kind] - 1'b1)) begin
-        applied_step = applied_lane;
-      end
-    end
-    applied_other = applied_lane && !applied_step;
+    applied_other = applied_lane && applied_source_q != SOURCE_STEP;
     applied_override = applied_other && !training[applied_rank_q];
     cancel = '0;
     if (applied_other) begin
@@ -447,10 +415,8 @@ module ow_trn_track
   // stable because an override cancels the request of its own lane.
   logic                    step_valid_q;
   code_t                   step_code_q;
-  logic       [LANE_W-1:0] step_lane_q;
   logic       [LANE_W-1:0] last_pick_q;
   logic                    step_free;
-  logic                    step_fire;
   logic       [ LANES-1:0] candidates;
   logic       [ LANES-1:0] candidates_after;
   logic                    pick_valid;
@@ -463,7 +429,6 @@ module ow_trn_track
   lane_mask_t              picked;
 
   assign step_free  = !step_valid_q || step.ready;
-  assign step_fire  = step_valid_q && step.ready;
   assign candidates = request_q & ~cancel;
 
   always_comb begin
@@ -528,44 +493,12 @@ module ow_trn_track
     end
   end
 
-  // A step held in the output register when another source's code of its
-  // lane is accepted is void: the code channel drops it, so taking it does
-  // not make the lane sent.
-  logic step_void_q;
-  logic step_overtaken;
-
-  always_comb begin
-    step_overtaken = 1'b0;
-    for (int rank = 0; rank < RANKS; rank++) begin
-      for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-        for (int kind = 0; kind < LANE_KINDS; kind++) begin
-          if (cancel[rank][byte_index][kind] && step_lane_q == lane_index(
-                  rank, byte_index, kind
-              )) begin
-            step_overtaken = step_valid_q;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step_void_q <= 1'b0;
-    end else if (step_free) begin
-      step_void_q <= 1'b0;
-    end else if (step_overtaken) begin
-      step_void_q <= 1'b1;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (step_free && pick_valid) begin
       step_code_q.rank  <= pick_rank;
       step_code_q.kind  <= pick_gate ? CODE_GATE : CODE_RD_DQS;
       step_code_q.index <= CODE_INDEX_W'(pick_byte);
       step_code_q.value <= pick_up ? pick_current + 1'b1 : pick_current - 1'b1;
-      step_lane_q       <= pick_lane;
     end
   end
 
@@ -575,24 +508,9 @@ module ow_trn_track
   // ==========================================================================
   // Lane progress
   // ==========================================================================
-  lane_mask_t fired;
-  lane_mask_t stepped;
   lane_mask_t cleared_hold;
 
   always_comb begin
-    fired = '0;
-    for (int rank = 0; rank < RANKS; rank++) begin
-      for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-        for (int kind = 0; kind < LANE_KINDS; kind++) begin
-          fired[rank][byte_index][kind] = step_fire &&
-              step_lane_q == lane_index(rank, byte_index, kind);
-        end
-      end
-    end
-    stepped = '0;
-    if (applied_step) begin
-      stepped[applied_rank_q][applied_byte_q] = applied_kind_hit;
-    end
     cleared_hold = '0;
     for (int rank = 0; rank < RANKS; rank++) begin
       cleared_hold[rank] = {(BYTES * LANE_KINDS) {stat.flag_clear[rank]}};
@@ -604,7 +522,6 @@ module ow_trn_track
       busy_q       <= '0;
       request_q    <= '0;
       request_up_q <= '0;
-      sent_q       <= '0;
       held_q       <= '0;
     end else begin
       busy_q    <= (busy_q | check_request) & ~advance_lane;
@@ -616,7 +533,6 @@ module ow_trn_track
           end
         end
       end
-      sent_q <= (sent_q | (fired & ~{LANES{step_void_q}})) & ~stepped & ~cancel;
       held_q <= (held_q | check_hold) & ~cleared_hold;
     end
   end
