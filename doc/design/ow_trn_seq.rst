@@ -194,13 +194,13 @@ reads or writes go out in N consecutive cycles when the command generator
 takes them.
 
 The code channel may hold a code for any time before the PHY takes it, so
-the emitter keeps the last code it sent and watches ``applied`` for its
-transfer. The first data op of a point is offered from the cycle after that
-transfer. The command generator takes four cycles from an op to its drive
-and the DFI path one more, so the data enable reaches the PHY at least
-CODE_APPLY_CYCLES after the code. No other source sends a code equal to the
-watched one in the meantime: tracking and overrides leave a rank in training
-alone, and a window moves only write DQ delays, which tracking never steps.
+the emitter counts its sweep codes that wait in the code output register,
+up by every code it hands over and down by every sweep code on ``applied``.
+The register is in order and holds two codes, so the last code is
+transferred when the count falls from one to zero. The first data op of a
+point is offered from the cycle after that transfer. The command generator
+takes four cycles from an op to its drive and the DFI path one more, so the
+data enable reaches the PHY at least CODE_APPLY_CYCLES after the code.
 
 6 Windows
 =========

@@ -100,32 +100,27 @@ module ow_trn_seq_ops
   // ==========================================================================
   // The code channel may hold a code for any time before the PHY takes it,
   // so the apply time counts from the transfer of the last sweep code as
-  // the applied monitor shows it. No other source sends a code equal to it
-  // meanwhile, because tracking and overrides leave the trained rank alone
-  // and a window moves only write DQ delays. The first data op of a point is
-  // offered from the cycle after that transfer. The command generator takes
-  // four cycles from op to drive and the DFI path one more, so the data
-  // enable reaches the PHY well after CODE_APPLY_CYCLES. A window hands back
-  // only when the full apply time has passed.
-  code_t last_code;
-  logic  in_transfer;
-  logic  transferred;
+  // the applied monitor shows it. Sweep codes leave the output register in
+  // the order they entered, so the last one is transferred when the count
+  // of sweep codes in the register drops from one to none. The first data
+  // op of a point is offered from the cycle after that transfer. The command
+  // generator takes four cycles from op to drive and the DFI path one more,
+  // so the data enable reaches the PHY well after CODE_APPLY_CYCLES. A window
+  // hands back only when the full apply time has passed.
+  logic [1:0] sweep_waiting;
+  logic       sweep_pushed;
+  logic       sweep_taken;
+  logic       transferred;
 
-  assign transferred = in_transfer && applied.valid && (applied.code == last_code);
+  assign sweep_pushed = sweep.valid && sweep.ready;
+  assign sweep_taken  = applied.valid && applied.source == SOURCE_SWEEP;
+  assign transferred  = sweep_taken && (sweep_waiting == 2'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_transfer <= 1'b0;
-    end else if (sweep.valid && sweep.ready) begin
-      in_transfer <= 1'b1;
-    end else if (transferred) begin
-      in_transfer <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sweep.valid && sweep.ready) begin
-      last_code <= sweep.code;
+      sweep_waiting <= '0;
+    end else begin
+      sweep_waiting <= sweep_waiting + {1'b0, sweep_pushed} - {1'b0, sweep_taken};
     end
   end
 
@@ -139,7 +134,7 @@ module ow_trn_seq_ops
     end
   end
 
-  assign gap_open = !code_out_valid && !in_transfer;
+  assign gap_open = !code_out_valid && (sweep_waiting == '0);
   assign settled  = gap_open && (gap_count == GAP_DONE);
 
   // ==========================================================================
