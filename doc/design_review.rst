@@ -155,9 +155,10 @@ in that review). Rows T21 to T28 are faults that copies of the hand-over model
 ``model/ow_trn_handover.m`` found in the plan's rules before the RTL was
 written. The training architecture document describes those copies. Rows
 T29 to T40 come from a second review, of the changed plan and the
-specification, one row per finding in that review's order. The table below
-gives each failing case, its severity, the fix and the test or run that
-covers it. The unmarked tests are in the test lists and pass in
+specification, one row per finding in that review's order, and row T41
+from a review of the tracker's rule for the source of write DQ codes. The
+table below gives each failing case, its severity, the fix and the test or
+run that covers it. The unmarked tests are in the test lists and pass in
 ``make test``, except trn_track_write, which is a listed known issue. Tests
 and checks marked * are planned and not written, as the known issues list.
 The model runs are ``make model``.
@@ -260,4 +261,11 @@ T40   The plan recorded a read's epoch when its enable reached    low          T
       the PHY, one cycle after the register stage, so a burst                  epochs taken in the cycle the burst's first enable enters   trn_track_override_in_flight*
       sampled with the old code could carry the new epoch and                  the register stage. Its wording now gives both sides of an
       vote.                                                                    epoch change.
+T41   Rank 0 is tracked and the PHY takes each code 15 cycles     high         Outside training only the probe and decided codes of a      trn_track_late_run_dq,
+      after it is presented. ABORT during WR_EYE leaves byte 7's               window whose centers are latched leave the tracker's        trn_override_run_end
+      and 8's codes of point 31 (124) in the output register.                  values alone. Every other write DQ code sets the current
+      The run hands back within about 12 cycles and TRAINING                   and the trained value, so codes of a run that are
+      clears before both transfers, so the tracker left them                   transferred after its end are counted.
+      out. After RANKS.LOAD the trained value was 120, and the
+      first window moved the code 3 to 5 taps with no drift.
 ====  ==========================================================  ===========  ==========================================================  ==============================================

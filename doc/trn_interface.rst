@@ -1167,10 +1167,11 @@ STATUS.TRACKABLE, not in STATUS.TRAINING and not in CODE_LOCK. A rank becomes
 trackable at the end of a clean training (section 8.1) or by a write of
 RANKS.LOAD, which tells the block that software has loaded its codes. At
 either point the current values of the rank's read DQS, gate and write DQ
-codes (from the master copy) become their *trained values*, and an override
-of one of those codes makes its value the trained value. A rank that is not
-tracked has no votes, steps or windows, and its vote counters are held at
-zero.
+codes (from the master copy) become their *trained values*. Outside the
+rank's training, an override of one of those codes makes its value the
+trained value, and so does a sweep code of a run that the PHY accepts after
+TRAINING has cleared. A rank that is not tracked has no votes, steps or
+windows, and its vote counters are held at zero.
 
 9.2 Read votes and epochs
 -------------------------
@@ -1256,10 +1257,12 @@ From the grant a window runs the following sequence.
 5. CODE_WR_DQ of every probed byte is written with its decided value, the
    row is closed, and the DFI is handed back (section 3.3).
 
-The probe codes change the PHY and the master copy but not the tracker's
-current or trained values. The decision of step 4 sets the current value,
-which step 5 transfers, and a byte whose decision is its center gets its
-center back.
+The probe codes and the decided values of step 5 change the PHY and the
+master copy but not the tracker's current or trained values. Every other
+CODE_WR_DQ transfer of a rank outside its training sets both, including a
+code of a run that hands back with codes still waiting (section 3.3). The
+decision of step 4 sets the current value, which step 5 transfers, and a
+byte whose decision is its center gets its center back.
 
 A window takes at most 96 cycles from its grant cycle to the cycle in which
 ``phymstr_req`` falls, with the default timings, a PHY that takes every code

@@ -31,7 +31,8 @@ File                                Contents
                                     training time, refresh, accuracy over skew sets
 ``dv/tests/test_trn_drift.py``      read and write tracking, drift limits
 ``dv/tests/test_trn_restore.py``    codes kept by lanes that fail a step
-``dv/tests/test_trn_overrides.py``  write DQ overrides around tracking windows
+``dv/tests/test_trn_overrides.py``  write DQ overrides and late run codes around
+                                    tracking windows
 ``dv/tests/trn_checks.py``          run helpers and accuracy checks of the write
                                     and drift tests
 ==================================  ===============================================
@@ -305,6 +306,11 @@ trn_override_at_limit            WRITE_LIMIT 2, a 17-tap eye moved to the limit
                                  and followed there, an override of the present
                                  value, then the eye moved two more taps: the
                                  code follows with no drift flag
+trn_override_run_end             a PHY that takes each code 15 cycles after it
+                                 is presented, a WR_EYE run whose last write DQ
+                                 codes reach the PHY after its hand-back: the
+                                 first window probes every byte on both sides
+                                 of the code in the PHY and the master copy
 ===============================  ==============================================
 
 The write tests use reduced sweeps in CI: N = 4 with vote limit 0 and the

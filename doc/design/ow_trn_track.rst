@@ -121,10 +121,12 @@ keeps its center, and a change of TRACK_EN or CODE_LOCK during a window acts
 after it. A move past the field or further than WRITE_LIMIT from the trained
 value sets the write drift flag instead. ``decided`` and the new centers are registered in the same edge.
 
-The applied monitor carries the source of every code. During training every
-write DQ code sets the byte's center. Outside training an override sets the
-center and the trained value, whatever its value, and sweep codes, which are
-the window's probes and restored centers, change neither.
+During training every write DQ code sets the byte's center. Outside
+training the sweep codes of the window's rank while its centers are latched,
+which are the probes and the decided values, change neither the center nor
+the trained value. Every other write DQ code outside training sets both, an
+override whatever its value and a run's code that the PHY takes after
+TRAINING has cleared, so the two follow the master copy.
 
 5 Flags and interrupts
 ======================
@@ -174,6 +176,9 @@ trn_track_late_dq        an override transferred 1 to 11 cycles after the
                          window opens is in the latched center and probes
 trn_track_dq_value       overrides of the center plus or minus the probe
                          offset, and of the center at the drift limit
+trn_track_late_run_dq    write DQ codes of a run that the PHY takes after
+                         TRAINING clears, before RANKS.LOAD, after the rank
+                         turns trackable and while a window opens
 =======================  =====================================================
 
 Each test was run against deliberately broken copies of the unit (epoch

@@ -1,12 +1,12 @@
 # ============================================================================
-# test_trn_overrides.py : write DQ overrides around tracking windows
+# test_trn_overrides.py : write DQ overrides and late run codes
 # ============================================================================
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
 from trn_checks import check, report
-from trn_env import CTRL_TRACK_EN, IRQ_DRIFT, TrnEnv
+from trn_env import CTRL_TRACK_EN, IRQ_DRIFT, STATE_DONE, STEP_WR_EYE, TrnEnv, sweep_value
 from trn_phy import BYTES, CODE_WR_DQ, MR_MISSION, SkewSet
 
 INTERVAL     = 400
@@ -18,6 +18,7 @@ CENTER       = 60
 PHY_DELAY    = 15
 WRITE_LIMIT  = 2
 TRACK_LIMITS = 0x20 | 0x80 << 8     # READ_LIMIT and GATE_LIMIT at their defaults
+DELAY_MAX    = 127
 
 
 def flat_skews(seed, half, center=CENTER):
@@ -247,4 +248,88 @@ async def override_at_limit(dut):
     await follow(CENTER + 2 * WRITE_LIMIT, "eye moved past the old limit")
     irq_status = await env.read("IRQ_STATUS")
     check(not irq_status & IRQ_DRIFT, problems, f"IRQ_STATUS {irq_status:#x} with DRIFT")
+    report(env, problems, dut._log)
+
+
+# ============================================================================
+# Write DQ codes of a run that reach the PHY after its end
+# ============================================================================
+class Handbacks:
+    """Cycle in which the ack of every training grant is seen low again."""
+
+    def __init__(self, env):
+        self.env = env
+        self.done = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        granted = False
+        while True:
+            await RisingEdge(dut.clk)
+            request = int(dut.ctl_dfi_phymstr_req.value)
+            ack = int(dut.ctl_dfi_phymstr_ack.value)
+            training = int(dut.ctl_dfi_phymstr_type.value) == 3
+            if request and ack and training:
+                granted = True
+            elif granted and not ack:
+                self.done.append(self.env.cycle)
+                granted = False
+
+
+@cocotb.test()
+async def run_end_late_codes(dut):
+    """The PHY takes each code 15 cycles after it is presented. A WR_EYE run
+    of rank 0 with EYE_STEP_LOG 2 hands back while its last write DQ codes
+    still wait in the output register, so they reach the PHY after TRAINING
+    has cleared. With TRACK_EN set afterwards, the first window must probe
+    every byte around the code that the PHY and the master copy hold, and
+    decide within one tap of it."""
+    problems = []
+    skews = flat_skews(int(cocotb.RANDOM_SEED), 40)
+    env = TrnEnv(dut, skews=skews, watchdog=600_000, ready_probability=1.0)
+    await env.reset()
+    await env.program_timing()
+    await env.write("IRQ_ENABLE", 0xFF)
+    await env.load_codes(0, skews.trained_codes(0))
+    await env.write("STEPS", 1 << STEP_WR_EYE)
+    await env.write("SWEEP", sweep_value(n=2, vote_limit=0, coarse=5, scan=2, eye=2))
+    await env.write("RANKS", 0x1 | env.present << 4)
+    await env.cycles(40)
+    env.core.code_delay = PHY_DELAY
+    handbacks = Handbacks(env)
+
+    await env.start()
+    status = await env.wait_end(400_000, poll=16)
+    check(status.state == STATE_DONE and status.trackable & 1, problems,
+          f"run ended {status}, expected DONE with rank 0 trackable")
+    end = handbacks.done[-1] if handbacks.done else env.cycle
+    await env.cycles(60)
+    late = sorted({index for cycle, rank, kind, index, _ in env.core.code_log
+                   if rank == 0 and kind == CODE_WR_DQ and cycle > end + 1})
+    held = env.core.settled_codes(0)[CODE_WR_DQ]
+    copy = [await env.read_code(0, CODE_WR_DQ, byte) for byte in range(BYTES)]
+    dut._log.info("hand-back ack low in cycle %d, bytes %s transferred after it, PHY %s, "
+                  "master copy %s", end, late, held, copy)
+    check(late, problems, "no write DQ code of the run was transferred after its end")
+    check(copy == held, problems, f"master copy {copy}, PHY {held}")
+
+    windows = Windows(env, INTERVAL)
+    await env.write("TRACK_WIN", INTERVAL)
+    await env.write("CTRL", CTRL_TRACK_EN)
+    while not windows.done:
+        await env.cycles(50)
+    grant, release = windows.done[0]
+    await env.cycles(8)
+    # The offset is half the trained eye less GUARD, so the probes are
+    # checked for being the same distance either side of the held code
+    for byte in range(BYTES):
+        value = held[byte]
+        codes = [code for cycle, code in transfers(env, byte, grant, release)]
+        centered = False
+        if len(codes) == 3 and 0 < codes[0] < value:
+            centered = codes[1] == min(2 * value - codes[0], DELAY_MAX)
+        check(centered and abs(codes[2] - value) <= 1, problems,
+              f"byte {byte} at {value}{' (late)' if byte in late else ''}: window codes "
+              f"{codes}, expected probes on both sides of {value} and a decision within one tap")
     report(env, problems, dut._log)

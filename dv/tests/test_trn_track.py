@@ -97,6 +97,7 @@ class TrackModel:
         self.write_drift_events = 0
         self.window_rank = 0
         self.latched = None
+        self.latched_rank = None
 
     # Epochs ------------------------------------------------------------------
     def epoch_seen(self, rank, byte, cycle):
@@ -216,19 +217,22 @@ class TrackModel:
             self.trained[rank][byte][kind] = value
 
     # Write side --------------------------------------------------------------
-    # During training every write DQ code is the center. Outside training an
-    # override sets the center and the trained value, and the window's probe
-    # and restore codes change neither.
+    # During training every write DQ code is the center. Outside training the
+    # probe and restore codes of a window whose centers are latched change
+    # nothing, and every other code, an override or a run's code that reached
+    # the PHY after the run ended, sets the center and the trained value.
     def write_applied(self, rank, byte, value, training, source):
-        if training or source == "override":
+        if training:
             self.center[rank][byte] = value
-        if not training and source == "override":
+        elif source == "override" or self.latched_rank != rank:
+            self.center[rank][byte] = value
             self.write_trained[rank][byte] = value
 
     def latch(self, rank):
         """Centers and probes of a window, taken once no code waits."""
         left, right = self.probes(rank)
         self.latched = (list(self.center[rank]), left, right)
+        self.latched_rank = rank
 
     def trained_half(self, rank, halves):
         self.half[rank] = list(halves)
@@ -882,6 +886,7 @@ class WindowCheck:
     async def close(self):
         self.env.dut.window_opened.value = 0
         await self.env.run(2)
+        self.env.model.latched_rank = None
 
     def outputs(self, rank):
         env = self.env
@@ -1146,6 +1151,84 @@ async def test_dq_override_value(dut):
         if decided[7] != 63 + step:
             env.error(f"byte 7 decided {decided[7]} after the override of 62, expected "
                       f"{63 + step}")
+    flags = int(dut.drift_write.value)
+    if flags & 0x1FF:
+        env.error(f"drift flags {flags & 0x1FF:#x} of rank 0")
+    env.finish()
+
+
+# ============================================================================
+# Write DQ codes of a run transferred after the run ended
+# ============================================================================
+@cocotb.test()
+async def test_late_run_dq(dut):
+    """Sweep codes of a run that reach the PHY after TRAINING clears set the
+    center and the trained value, as the master copy shows them."""
+    rng = random.Random(1808)
+    env = TrackEnv(dut, rng, track_guard=1, write_min_width=16, write_limit=1)
+    await env.start()
+    env.read_rate = 0.0
+    check = WindowCheck(env)
+    passing = [True] * BYTES
+
+    async def end_run(trackable):
+        await env.run(1)
+        env.inputs["training"] = 0
+        if trackable:
+            env.inputs["trackable"] |= 0b0001
+
+    # Aborted run: point 30 of every byte, then point 31 of bytes 7 and 8
+    # taken by the PHY about 15 and 30 cycles after TRAINING clears. The
+    # rank is loaded afterwards.
+    env.inputs["training"] = 0b0001
+    for byte in range(BYTES):
+        env.push_code(0, CODE_WR_DQ, byte, 120, "sweep")
+    await env.run(BYTES + 4)
+    env.push_code(0, CODE_WR_DQ, 7, 124, "sweep", delay=15)
+    env.push_code(0, CODE_WR_DQ, 8, 124, "sweep", delay=30)
+    await end_run(trackable=False)
+    await env.run(40)
+
+    def load(inputs):
+        if env.cycle == load_at:
+            inputs["load"] = 0b0001
+
+    load_at = env.cycle + 1
+    env.inputs["trackable"] = 0b0001
+    await env.run(4, load)
+    decided = await window_round(env, check, 0, passing, passing)
+    center = unpack(int(dut.window_center.value), 7, BYTES)
+    left = unpack(int(dut.window_probe_left.value), 7, BYTES)
+    right = unpack(int(dut.window_probe_right.value), 7, BYTES)
+    for byte in (7, 8):
+        if (center[byte], left[byte], right[byte], decided[byte]) != (124, 117, 127, 124):
+            env.error(f"byte {byte} after a late code of 124: center {center[byte]}, probes "
+                      f"{left[byte]} {right[byte]}, decided {decided[byte]}")
+
+    # Clean run whose last code of byte 3 reaches the PHY after the rank
+    # turned trackable. A move of one tap from it is inside WRITE_LIMIT 1.
+    env.inputs["training"] = 0b0001
+    env.inputs["trackable"] = 0
+    env.push_code(0, CODE_WR_DQ, 3, 100, "sweep", delay=15)
+    await end_run(trackable=True)
+    await env.run(30)
+    left_fails = [byte != 3 for byte in range(BYTES)]
+    decided = await window_round(env, check, 0, left_fails, passing)
+    center = unpack(int(dut.window_center.value), 7, BYTES)
+    if (center[3], decided[3]) != (100, 101):
+        env.error(f"byte 3 after a late code of 100: center {center[3]}, decided {decided[3]}")
+
+    # A window that opens while the last code of a run still waits
+    env.inputs["training"] = 0b0001
+    env.inputs["trackable"] = 0
+    env.push_code(0, CODE_WR_DQ, 5, 90, "sweep", delay=12)
+    await end_run(trackable=True)
+    decided = await window_round(env, check, 0, passing, passing)
+    center = unpack(int(dut.window_center.value), 7, BYTES)
+    if (center[5], decided[5]) != (90, 90):
+        env.error(f"byte 5 with a code of 90 waiting at the window: center {center[5]}, "
+                  f"decided {decided[5]}")
+
     flags = int(dut.drift_write.value)
     if flags & 0x1FF:
         env.error(f"drift flags {flags & 0x1FF:#x} of rank 0")

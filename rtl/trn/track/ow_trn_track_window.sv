@@ -185,16 +185,19 @@ module ow_trn_track_window
   // ==========================================================================
   // Centers and trained values
   // ==========================================================================
-  // During training every write DQ code sets the center. Outside training
-  // only an override does, and it also becomes the trained value. Probe and
-  // restore codes are sweep codes and leave both alone, and the decision
-  // sets the center of the window's rank.
+  // Outside training, the sweep codes of a window whose centers are latched
+  // (probes and decided values) change neither value, and the decision sets
+  // the center of its rank. Every other write DQ code outside training, an
+  // override or a sweep code of a run that reached the PHY after the run
+  // ended, sets both, so the two follow the master copy.
   logic applied_training;
-  logic applied_override;
+  logic applied_window;
+  logic applied_settled;
 
   assign applied_training = applied_valid && training[applied_rank];
-  assign applied_override = applied_valid && !training[applied_rank] &&
-      applied_source == SOURCE_OVERRIDE;
+  assign applied_window = applied_source == SOURCE_SWEEP && latched_q &&
+      applied_rank == window.rank;
+  assign applied_settled = applied_valid && !training[applied_rank] && !applied_window;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -209,10 +212,10 @@ module ow_trn_track_window
       if (window.result) begin
         center_q[window.rank] <= decided;
       end
-      if (applied_training || applied_override) begin
+      if (applied_training || applied_settled) begin
         center_q[applied_rank][applied_byte] <= applied_value;
       end
-      if (applied_override) begin
+      if (applied_settled) begin
         trained_q[applied_rank][applied_byte] <= applied_value;
       end
     end
