@@ -57,6 +57,7 @@ weakness  Refresh contract in the testbench   The controller model resumes its r
 weakness  Training runs back to back          The grant debt rule of the training interface specification, section 7.1, takes the controller's count of postponed refreshes as what the DRAM is owed. After a hand-back the controller does not know of the refreshes the block pulled in, so a second run granted within about eight refresh intervals pays GRANT_DEBT again and can leave the DRAM up to 16 refreshes ahead, where DDR4 allows 8. With the defaults and a controller model that keeps its refreshes current, a GATE run aborted after about 1,000 cycles and followed at once by a WL and GATE run left the DRAM model 16 refreshes pulled in. The trn_restore_gate tests therefore let the controller ack the first run with eight refreshes postponed.
 weakness  Cycle select without WL           The training interface specification, section 8.4, builds the WL_CYCLE candidates from the code that WL leveled and does not say which code is their base when WL is not part of the run. No test checks the candidates of a WL_CYCLE run without WL, so the base taken in that case is not tested.
 weakness  Hand-over model cut down            The Murphi model of the hand-over has no cycle timing. It leaves out the DRAM's refresh interval phase, the second window probe, code values, drift limits, overrides during a training run and reset.
+weakness  Run codes after the hand-back       A run can end with up to two of its codes still waiting in the code output register, because the transfer wait before a hand-back applies only to tracking windows. With a PHY that takes each code 15 cycles after it is presented, the last write DQ code of a WR_EYE run reached the PHY 16 cycles after the hand-back (trn_override_run_end). Until then STATUS shows the run ended while CODE_DATA and the PHY still hold the previous value of that code. The tracker counts such codes when they arrive.
 weakness  Returns with no tag                 A burst that returns while the tag queue is empty (only after a block reset or a protocol fault) goes to the controller and is also shown to the eye unit and the tracker with a zero tag, so the tracker can count it as a vote of a rank-0 controller read.
 weakness  Controller read rank queue          The DFI path keeps the ranks of up to 32 decoded controller reads. A 33rd read in flight is lost without a protocol error, and only the first RD of a DFI cycle is decoded.
 weakness  Trainer data at the controller      The DFI path registers every returned burst toward the controller, so the data of the block's own reads appears on ctl_dfi_rddata while ctl_dfi_rddata_valid is low.
