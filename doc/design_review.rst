@@ -155,9 +155,10 @@ in that review). Rows T21 to T28 are faults that copies of the hand-over model
 ``model/ow_trn_handover.m`` found in the plan's rules before the RTL was
 written. The training architecture document describes those copies. Rows
 T29 to T40 come from a second review, of the changed plan and the
-specification, one row per finding in that review's order. The table below
-gives each failing case, its severity, the fix and the test or run that
-covers it. The unmarked tests are in the test lists and pass in
+specification, one row per finding in that review's order, and row T41
+from a review of the tracker's rule for the source of write DQ codes. The
+table below gives each failing case, its severity, the fix and the test or
+run that covers it. The unmarked tests are in the test lists and pass in
 ``make test``, except trn_track_write, which is a listed known issue. Tests
 and checks marked * are planned and not written, as the known issues list.
 The model runs are ``make model``.
@@ -230,15 +231,15 @@ T32   A write eye drifting 1 tap per 50,000 cycles with GUARD 4.  high         W
 T33   The window decided from the tracker's current write DQ      high         Each byte's center is latched at the window's start, once   trn_track_window, trn_track_write
       value, which its own right probe had overwritten. A byte                 the code output register is empty, and the decision is
       whose probes both passed was restored to the right probe,                taken from it. Probe transfers change neither the current
-      16 taps off center.                                                      nor the trained value, only the restore does.
+      16 taps off center.                                                      nor the trained value. The decision sets the current one.
 T34   A PHY that returns reads 30 cycles after the enable, which  medium       The right probe's codes go out once the left write's last   trn_track_write, trn_window_slow_return*
       the specification allows. The right probe waited for the                 data enable has passed, about 51 + R cycles. The 96-cycle
       left read, so the window took 55 + 2R = 115 cycles against               bound is stated for a read latency up to 30 cycles.
       96.
 T35   The PHY stalls ready while an override waits in the output  medium       A waiting step is dropped when a sweep code or an override  trn_track_override,
       register, and a tracking step computed from the old code                 of the same code is transferred. The override buffer is     trn_track_step_after_override*,
-      follows it and undoes it. An override presented before a                 held from a window's request to its hand-back or refusal,   trn_window_override_pending*
-      window's grant went out inside the window and was                        and the first probe code waits for an empty output
+      follows it and undoes it. An override presented before a                 held from a window's request to its hand-back or refusal,   trn_override_in_grant,
+      window's grant went out inside the window and was                        and the first probe code waits for an empty output          trn_track_late_dq
       overwritten.                                                             register.
 T36   START accepted in the cycle a window falls due. BUSY is     medium       A window is requested only with BUSY clear and no START     trn_seq_window, trn_window_start_same_cycle*
       set only in the next cycle, so the window raised a type-0                accepted in that cycle. A START during a pending window
@@ -260,4 +261,11 @@ T40   The plan recorded a read's epoch when its enable reached    low          T
       the PHY, one cycle after the register stage, so a burst                  epochs taken in the cycle the burst's first enable enters   trn_track_override_in_flight*
       sampled with the old code could carry the new epoch and                  the register stage. Its wording now gives both sides of an
       vote.                                                                    epoch change.
+T41   Rank 0 is tracked and the PHY takes each code 15 cycles     high         Outside training only the probe and decided codes of a      trn_track_late_run_dq,
+      after it is presented. ABORT during WR_EYE leaves byte 7's               window whose centers are latched leave the tracker's        trn_override_run_end
+      and 8's codes of point 31 (124) in the output register.                  values alone. Every other write DQ code sets the current
+      The run hands back within about 12 cycles and TRAINING                   and the trained value, so codes of a run that are
+      clears before both transfers, so the tracker left them                   transferred after its end are counted.
+      out. After RANKS.LOAD the trained value was 120, and the
+      first window moved the code 3 to 5 taps with no drift.
 ====  ==========================================================  ===========  ==========================================================  ==============================================

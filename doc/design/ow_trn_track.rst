@@ -29,22 +29,24 @@ ow_trn_track_window     write DQ centers and trained values, probes, window
 
 The ports are listed in the table below.
 
-==========  =====  ========================  =================================
-Port        Dir    Type                      Description
-==========  =====  ========================  =================================
-clk         in     1                         DFI clock
-rst_n       in     1                         block reset, synchronous
-cfg         modp.  ow_trn_cfg_if.unit        tracking settings, PRESENT
-reads       modp.  ow_trn_read_if.sink       returned bursts with tags, flags
-step        modp.  ow_trn_code_if.source     one-tap steps, priority 2
-applied     modp.  ow_trn_code_if.monitor    codes accepted by the PHY
-epochs      modp.  ow_trn_epoch_if.source    read epochs of every rank, byte
-window      modp.  ow_trn_window_if.track    probes and decisions
-stat        modp.  ow_trn_stat_if.track      flags, events, FLAG_CLEAR
-trackable   in     4                         trained or loaded ranks
-training    in     4                         ranks of the run in progress
-load        in     4                         RANKS.LOAD pulses
-==========  =====  ========================  =================================
+==========  =====  =========================  =================================
+Port        Dir    Type                       Description
+==========  =====  =========================  =================================
+clk         in     1                          DFI clock
+rst_n       in     1                          block reset, synchronous
+cfg         modp.  ow_trn_cfg_if.unit         tracking settings, PRESENT
+reads       modp.  ow_trn_read_if.sink        returned bursts with tags, flags
+step        modp.  ow_trn_code_if.source      one-tap steps, priority 2
+applied     modp.  ow_trn_applied_if.monitor  codes accepted by the PHY, their
+                                              source, output register waiting
+epochs      modp.  ow_trn_epoch_if.source     read epochs of every rank, byte
+window      modp.  ow_trn_window_if.track     window phase, latched probes,
+                                              decisions
+stat        modp.  ow_trn_stat_if.track       flags, events, FLAG_CLEAR
+trackable   in     4                          trained or loaded ranks
+training    in     4                          ranks of the run in progress
+load        in     4                          RANKS.LOAD pulses
+==========  =====  =========================  =================================
 
 2 Votes
 =======
@@ -75,26 +77,23 @@ a 13-bit limit compare per lane, in parallel.
 ==================
 
 Requests are served round robin into the step output register, and the
-step value is the lane's current value plus or minus one at that time. A
-lane is *sent* once its step is taken by the code channel. The applied
-monitor is registered once (stage A1) and again (stage A2). The epoch of a
-byte advances at the edge that ends cycle *a* + 2 for every read DQS or gate
-code accepted in cycle *a*, so the epoch port shows the new epoch from cycle
-*a* + 3, as the DFI path requires. Votes of the byte are dropped in A1 and
-A2, and from *a* + 3 the epoch compare drops every older burst. A lane
-therefore sends exactly one step per threshold crossing, whatever the code
-channel's and PHY's delays.
+step value is the lane's current value plus or minus one at that time. The
+applied monitor is registered once (stage A1) and again (stage A2). The
+epoch of a byte advances at the edge that ends cycle *a* + 2 for every read
+DQS or gate code accepted in cycle *a*, so the epoch port shows the new
+epoch from cycle *a* + 3, as the DFI path requires. Votes of the byte are
+dropped in A1 and A2, and from *a* + 3 the epoch compare drops every older
+burst. A lane therefore sends exactly one step per threshold crossing,
+whatever the code channel's and PHY's delays.
 
-A code of a sent lane is its step when it carries the step's value, because
-nothing else changes the lane's current value while the step is out, and the
-step clears the lane's busy bit with the advance. Any other read DQS or gate
-code clears the lane's counter and ends the lane's step: a request not yet
-offered is dropped, a sent lane is no longer sent, and a step that sits in
-the output register in the cycle after the acceptance is void, so taking it
-does not make the lane sent. The code channel drops a step of a lane that it
-takes in the cycle another source's code of the lane is accepted or in the
-next one, or that waits then, so the overtaken step never reaches the PHY.
-Outside training such a code becomes the lane's trained value.
+The applied monitor gives the source of every code. A step's transfer
+clears the lane's busy bit with the advance. A read DQS or gate code of
+another source clears the lane's counter and drops a request not yet
+offered. The code channel drops a step of a lane that it takes in the cycle
+another source's code of the lane is accepted or in the next one, or that
+waits then, so the overtaken step never reaches the PHY, and its lane's
+busy bit clears with the other code's advance. Outside training a code of
+another source becomes the lane's trained value.
 
 Current values follow every accepted code of the three tracked kinds. When a
 rank's training ends, the rank turns trackable or software writes its LOAD
@@ -103,26 +102,31 @@ bit, its current values become the trained values and its counters clear.
 4 Windows
 =========
 
-The probe outputs are registered from ``window.rank``. For each byte,
+The center and probe outputs are latched once per window, in the first
+cycle in which ``window.opened`` is set and the waiting flag of the applied
+monitor, registered with the codes, shows that no code waited in the code
+output register in the cycle before. Every code transferred before the
+latch has then reached the centers. ``window.latched`` is set from the next
+cycle until ``window.opened`` falls, and the sequencer sends no probe before
+it. ``byte_ok`` is registered from ``window.rank`` in every cycle. For each byte,
 ``offset = max(half - GUARD, 1)``, where *half* is the byte's ``trained_half``
 from the rank's last training, or WRITE_MIN/2 when none was given since
 reset, and the probes are the center minus and plus the offset, clipped to
 0 and 127. ``byte_ok`` is set for a tracked rank and a byte with neither a
 write drift flag nor a collapse bit. On ``window.result`` every byte that is
-not held is decided from the center of that cycle: left fails only, +1;
+not held is decided from its latched center: left fails only, +1;
 right fails only, −1; both fail, center kept and COLLAPSE set. A byte the
 window did not probe is skipped by the eye and passes both probes, so it
 keeps its center, and a change of TRACK_EN or CODE_LOCK during a window acts
 after it. A move past the field or further than WRITE_LIMIT from the trained
 value sets the write drift flag instead. ``decided`` and the new centers are registered in the same edge.
 
-The write DQ codes of a window (probes and the restored centers) come
-through the same monitor as software overrides. A code equal to the byte's
-center changes nothing. A code equal to a probe of the window's rank is held
-back: a following window result of that rank drops it as a probe, and if
-none comes within 256 cycles, or the window moves to another rank, it is
-taken as an override. Any other code outside training is an override at
-once.
+During training every write DQ code sets the byte's center. Outside
+training the sweep codes of the window's rank while its centers are latched,
+which are the probes and the decided values, change neither the center nor
+the trained value. Every other write DQ code outside training sets both, an
+override whatever its value and a run's code that the PHY takes after
+TRAINING has cleared, so the two follow the master copy.
 
 5 Flags and interrupts
 ======================
@@ -136,10 +140,6 @@ its flags, which releases the held lanes.
 6 Limits
 ========
 
-- An override whose value equals the sent step's value is taken as the
-  step, so it does not become the trained value.
-- A write DQ override equal to a probe of the window's rank is lost when the
-  next window of that rank ends within 256 cycles.
 - The epoch has four values. Four transfers of one byte's read codes within
   one read round trip let one older burst vote.
 
@@ -150,6 +150,10 @@ The bound checker ow_trn_track_chk asserts persistency of the step channel,
 step codes inside their field, at most one outstanding step per lane, that
 a counter moves or a lane turns busy only after a burst of matching epoch,
 counters inside their thresholds and probes on both sides of their center.
+It also asserts that a window's centers are latched only two cycles after a
+cycle with no code waiting in the output register, that the latched centers
+and probes do not change until the window ends, and that no write DQ
+override of the window's rank is transferred while they are latched.
 The unit testbench (list trn-track) runs the tests below against a Python
 model of votes, epochs, steps, limits and windows, with a PHY that applies
 each code four cycles after its acceptance and a code channel that takes
@@ -166,10 +170,18 @@ trn_track_override       drifting centers with overrides during tracking
 trn_track_lock           locked, untrackable and training ranks, sweep and
                          probe reads, TRACK_EN and lock toggles, threshold 0
 trn_track_window         probes, decisions, collapse, write drift limit,
-                         probe-valued overrides
+                         overrides equal to a probe or the center, overrides
+                         still waiting when the window opens
+trn_track_late_dq        an override transferred 1 to 11 cycles after the
+                         window opens is in the latched center and probes
+trn_track_dq_value       overrides of the center plus or minus the probe
+                         offset, and of the center at the drift limit
+trn_track_late_run_dq    write DQ codes of a run that the PHY takes after
+                         TRAINING clears, before RANKS.LOAD, after the rank
+                         turns trackable and while a window opens
 =======================  =====================================================
 
 Each test was run against deliberately broken copies of the unit (epoch
 compare removed, busy test removed, drift bound, override clear, lock,
-move direction, collapse, threshold 0, untracked counters, held-back
-codes), and each copy failed its test.
+move direction, collapse, threshold 0, untracked counters), and each copy
+failed its test.

@@ -25,15 +25,18 @@ READ_MPR = 1
 READ_DATA = 2
 READ_PROBE = 3
 
+# Sources on the applied monitor, window probes and restores are sweep codes
+SOURCE_SWEEP = 0
+SOURCE_STEP = 1
+SOURCE_OVERRIDE = 2
+CHANNEL_SOURCE = {"step": SOURCE_STEP, "override": SOURCE_OVERRIDE}
+
 # Lane kinds of the tracker
 READ = 0
 GATE = 1
 KIND_OF_CODE = {CODE_RD_DQS: READ, CODE_GATE: GATE}
 CODE_OF_KIND = {READ: CODE_RD_DQS, GATE: CODE_GATE}
 FIELD_MAX = {READ: DELAY_MAX, GATE: GATE_MAX}
-
-# Cycles a write DQ code equal to a probe waits for a window result
-PROBE_HOLD = 256
 
 # The PHY applies a code accepted in cycle a to data enables it receives in
 # cycle a+4 or later. A data enable registered by the DFI path in cycle t is
@@ -93,9 +96,8 @@ class TrackModel:
         self.collapse_events = 0
         self.write_drift_events = 0
         self.window_rank = 0
-        self.held_back = {}
-        self.held_rank = 0
-        self.held_deadline = 0
+        self.latched = None
+        self.latched_rank = None
 
     # Epochs ------------------------------------------------------------------
     def epoch_seen(self, rank, byte, cycle):
@@ -124,7 +126,6 @@ class TrackModel:
             if not self.voting(rank, inputs):
                 for byte in range(BYTES):
                     self.counter[rank][byte] = [0, 0]
-        self.check_held(cycle)
         applied = inputs.get("applied")
         if applied:
             self.take_applied(cycle, applied, inputs)
@@ -194,7 +195,7 @@ class TrackModel:
         rank, code_kind, byte, value, source = applied
         training = inputs["training"] >> rank & 1
         if code_kind == CODE_WR_DQ:
-            self.write_applied(rank, byte, value, training, cycle)
+            self.write_applied(rank, byte, value, training, source)
             return
         if code_kind not in KIND_OF_CODE or byte >= BYTES:
             return
@@ -216,39 +217,22 @@ class TrackModel:
             self.trained[rank][byte][kind] = value
 
     # Write side --------------------------------------------------------------
-    # A write DQ code equal to a probe of the window's rank is held back until
-    # a window result of that rank drops it, or until PROBE_HOLD cycles pass or
-    # the window moves to another rank, when it is taken as an override.
-    def write_applied(self, rank, byte, value, training, cycle):
+    # During training every write DQ code is the center. Outside training the
+    # probe and restore codes of a window whose centers are latched change
+    # nothing, and every other code, an override or a run's code that reached
+    # the PHY after the run ended, sets the center and the trained value.
+    def write_applied(self, rank, byte, value, training, source):
         if training:
             self.center[rank][byte] = value
-            return
+        elif source == "override" or self.latched_rank != rank:
+            self.center[rank][byte] = value
+            self.write_trained[rank][byte] = value
+
+    def latch(self, rank):
+        """Centers and probes of a window, taken once no code waits."""
         left, right = self.probes(rank)
-        if value == self.center[rank][byte]:
-            if rank == self.held_rank:
-                self.held_back.pop(byte, None)
-            return
-        if rank == self.window_rank and value in (left[byte], right[byte]):
-            if self.held_back and rank != self.held_rank:
-                self.commit_held()
-            self.held_back[byte] = value
-            self.held_rank = rank
-            self.held_deadline = cycle + 2 + PROBE_HOLD
-            return
-        if rank == self.held_rank:
-            self.held_back.pop(byte, None)
-        self.center[rank][byte] = value
-        self.write_trained[rank][byte] = value
-
-    def commit_held(self):
-        for byte, value in self.held_back.items():
-            self.center[self.held_rank][byte] = value
-            self.write_trained[self.held_rank][byte] = value
-        self.held_back = {}
-
-    def check_held(self, cycle):
-        if self.held_back and (cycle >= self.held_deadline or self.window_rank != self.held_rank):
-            self.commit_held()
+        self.latched = (list(self.center[rank]), left, right)
+        self.latched_rank = rank
 
     def trained_half(self, rank, halves):
         self.half[rank] = list(halves)
@@ -272,13 +256,12 @@ class TrackModel:
                 for byte in range(BYTES)]
 
     def decide(self, rank, left_pass, right_pass):
-        """Every byte that is not held is decided. The eye reports both probes
-        passing for a byte the window did not probe."""
-        self.held_back = {}
+        """Every byte that is not held is decided from its latched center. The
+        eye reports both probes passing for a byte the window did not probe."""
         decided = []
         new_drift = new_collapse = False
         for byte in range(BYTES):
-            center = self.center[rank][byte]
+            center = self.latched[0][byte]
             if self.drift_write[rank][byte] or self.collapse[rank][byte]:
                 decided.append(center)
                 continue
@@ -378,8 +361,8 @@ class TrackEnv:
         for name in ("read_valid", "read_trainer", "read_rank", "read_epoch", "read_kind",
                      "phase_early", "phase_late", "gate_early", "gate_late", "step_ready",
                      "applied_valid", "applied_rank", "applied_kind", "applied_index",
-                     "applied_value", "window_trained", "window_trained_rank",
-                     "window_trained_half", "window_rank", "window_result", "window_left_pass",
+                     "applied_value", "applied_source", "applied_waiting", "window_trained",
+                     "window_trained_rank", "window_trained_half", "window_opened", "window_rank", "window_result", "window_left_pass",
                      "window_right_pass", "window_skipped", "flag_clear", "trackable", "training",
                      "load"):
             getattr(dut, name).value = 0
@@ -501,11 +484,13 @@ class TrackEnv:
             if source == "step":
                 self.in_flight[(rank, byte, code_kind)] -= 1
         dut.applied_valid.value = int(applied is not None)
+        dut.applied_waiting.value = int(applied is not None or bool(self.code_queue))
         if applied:
             dut.applied_rank.value = applied[0]
             dut.applied_kind.value = applied[1]
             dut.applied_index.value = applied[2]
             dut.applied_value.value = applied[3]
+            dut.applied_source.value = CHANNEL_SOURCE.get(applied[4], SOURCE_SWEEP)
         inputs["applied"] = applied
 
         ready = int(self.rng.random() < self.ready_rate)
@@ -877,21 +862,43 @@ class WindowCheck:
     async def settle(self, actions=None):
         await self.env.run(3, actions)
 
+    def byte_ok(self, rank):
+        env = self.env
+        expected = env.model.byte_ok(rank, env.inputs)
+        seen = [bool(bit) for bit in unpack(int(env.dut.window_byte_ok.value), 1, BYTES)]
+        if seen != expected:
+            env.error(f"window of rank {rank}: byte ok {seen}, model {expected}")
+        return expected
+
+    async def open(self, rank, limit=64):
+        """Opens the window and waits for the latch of its centers."""
+        env = self.env
+        env.dut.window_opened.value = 1
+        for _ in range(limit):
+            await env.run(1)
+            if int(env.dut.window_latched.value):
+                break
+        else:
+            env.error(f"window of rank {rank}: no latch in {limit} cycles")
+        env.model.latch(rank)
+        self.outputs(rank)
+
+    async def close(self):
+        self.env.dut.window_opened.value = 0
+        await self.env.run(2)
+        self.env.model.latched_rank = None
+
     def outputs(self, rank):
         env = self.env
         dut = env.dut
-        model = env.model
-        left, right = model.probes(rank)
-        center = model.center[rank]
-        byte_ok = model.byte_ok(rank, env.inputs)
         seen = (unpack(int(dut.window_center.value), 7, BYTES),
                 unpack(int(dut.window_probe_left.value), 7, BYTES),
-                unpack(int(dut.window_probe_right.value), 7, BYTES),
-                [bool(bit) for bit in unpack(int(dut.window_byte_ok.value), 1, BYTES)])
-        if seen != (center, left, right, byte_ok):
-            env.error(f"window of rank {rank}: center {seen[0]} left {seen[1]} right {seen[2]} "
-                      f"ok {seen[3]}, model {center} {left} {right} {byte_ok}")
-        return byte_ok
+                unpack(int(dut.window_probe_right.value), 7, BYTES))
+        expected = env.model.latched
+        if seen != expected:
+            env.error(f"window of rank {rank}: center {seen[0]} left {seen[1]} right {seen[2]}, "
+                      f"model {expected[0]} {expected[1]} {expected[2]}")
+        return seen
 
 
 @cocotb.test()
@@ -929,14 +936,24 @@ async def test_window(dut):
     env.inputs["trackable"] = 0b0011
     await env.run(3, trained)
 
-    decisions = collapses = probe_valued = 0
+    decisions = collapses = probe_valued = late = 0
     for round_index in range(60):
         rank = rng.choice((0, 1))
         dut.window_rank.value = rank
         model.window_rank = rank
         await check.settle()
-        byte_ok = check.outputs(rank)
-        left, right = model.probes(rank)
+        byte_ok = check.byte_ok(rank)
+
+        # An override presented before the window opens and still waiting for
+        # the PHY is counted in the latched centers
+        if round_index % 4 == 2:
+            byte = rng.randrange(BYTES)
+            value = rng.randint(10, 110)
+            env.push_code(rank, CODE_WR_DQ, byte, value, "override", delay=rng.randint(4, 14))
+            late += 1
+            await env.run(2)
+        await check.open(rank)
+        _, left, right = model.latched
 
         # Probe codes pass through the PHY without becoming overrides
         for byte in range(BYTES):
@@ -977,22 +994,20 @@ async def test_window(dut):
         for byte in range(BYTES):
             env.push_code(rank, CODE_WR_DQ, byte, decided[byte], "restore")
         await env.run(BYTES + 2)
+        await check.close()
         if round_index % 5 == 4:
             byte = rng.randrange(BYTES)
             value = rng.randint(10, 110)
             env.push_code(rank, CODE_WR_DQ, byte, value, "override")
             await env.run(4)
         if round_index % 3 == 1:
-            # An override that equals a probe of the window's rank
+            # An override that equals a probe of the rank or its center
             left, right = model.probes(rank)
             byte = rng.randrange(BYTES)
-            value = rng.choice((left[byte], right[byte]))
-            if value != model.center[rank][byte]:
-                env.push_code(rank, CODE_WR_DQ, byte, value, "override")
-                probe_valued += 1
+            value = rng.choice((left[byte], right[byte], model.center[rank][byte]))
+            env.push_code(rank, CODE_WR_DQ, byte, value, "override")
+            probe_valued += 1
             await env.run(4)
-            if round_index % 9 == 7:
-                await env.run(PROBE_HOLD + 20)
         if round_index % 20 == 19:
             def clear(inputs):
                 if env.cycle == clear_at:
@@ -1003,20 +1018,218 @@ async def test_window(dut):
             for rank_cleared in (0, 1):
                 model.drift_write[rank_cleared] = [False] * BYTES
                 model.collapse[rank_cleared] = [False] * BYTES
-        await check.settle()
-        check.outputs(rank)
 
     # Locked rank: no byte is tracked
     env.inputs["track_lock"] = 0b0001
     dut.window_rank.value = 0
     model.window_rank = 0
     await check.settle()
-    check.outputs(0)
+    check.byte_ok(0)
 
     collapse_flags = int(dut.collapse.value)
-    dut._log.info("%d decisions, %d collapse pulses, collapse flags %#x, %d probe-valued "
-                  "overrides", decisions, env.collapse_pulses, collapse_flags, probe_valued)
+    dut._log.info("%d decisions, %d collapse pulses, collapse flags %#x, %d probe- or "
+                  "center-valued overrides, %d overrides late at the window's opening", decisions,
+                  env.collapse_pulses, collapse_flags, probe_valued, late)
     assert env.collapse_pulses == model.collapse_events, \
         f"{env.collapse_pulses} collapse pulses, model {model.collapse_events}"
     assert model.write_drift_events > 0, "no window move reached the drift limit"
+    env.finish()
+
+
+# ============================================================================
+# Write DQ overrides told from probes by their source
+# ============================================================================
+async def load_write_codes(env, rank, value):
+    """Every byte's write DQ code set by override, then the rank loaded."""
+    for byte in range(BYTES):
+        env.push_code(rank, CODE_WR_DQ, byte, value, "override")
+    await env.run(BYTES + 4)
+    env.inputs["trackable"] |= 1 << rank
+    await env.run(4)
+
+
+async def window_round(env, check, rank, left_pass, right_pass):
+    """One window of a rank: latch, probes, decision, restore and close."""
+    dut = env.dut
+    model = env.model
+    dut.window_rank.value = rank
+    model.window_rank = rank
+    await check.settle()
+    check.byte_ok(rank)
+    await check.open(rank)
+    _, left, right = model.latched
+    for probe in (left, right):
+        for byte in range(BYTES):
+            env.push_code(rank, CODE_WR_DQ, byte, probe[byte], "probe")
+        await env.run(BYTES + 2)
+
+    def result(inputs):
+        if env.cycle == result_at:
+            dut.window_result.value = 1
+            dut.window_left_pass.value = pack(left_pass, 1)
+            dut.window_right_pass.value = pack(right_pass, 1)
+        else:
+            dut.window_result.value = 0
+
+    result_at = env.cycle + 1
+    decided = model.decide(rank, left_pass, right_pass)
+    await env.run(2, result)
+    seen = unpack(int(dut.window_decided.value), 7, BYTES)
+    if seen != decided:
+        env.error(f"rank {rank}: decided {seen}, model {decided}")
+    for byte in range(BYTES):
+        env.push_code(rank, CODE_WR_DQ, byte, decided[byte], "restore")
+    await env.run(BYTES + 2)
+    await check.close()
+    return seen
+
+
+@cocotb.test()
+async def test_late_dq_override(dut):
+    """An override still waiting for the PHY when a window opens is in its centers."""
+    rng = random.Random(1806)
+    env = TrackEnv(dut, rng, track_guard=1, write_min_width=16)
+    await env.start()
+    env.read_rate = 0.0
+    check = WindowCheck(env)
+    await load_write_codes(env, 0, 60)
+
+    # Byte 4 from 60 to 62, presented before the window opens and taken by
+    # the PHY 1 to 11 cycles after it
+    passing = [True] * BYTES
+    byte = 4
+    for delay in range(1, 12):
+        expected = 62 if delay % 2 else 60
+        env.push_code(0, CODE_WR_DQ, byte, expected, "override", delay=delay + 5)
+        await env.run(2)
+        decided = await window_round(env, check, 0, passing, passing)
+        center, left, right = (unpack(int(dut.window_center.value), 7, BYTES),
+                               unpack(int(dut.window_probe_left.value), 7, BYTES),
+                               unpack(int(dut.window_probe_right.value), 7, BYTES))
+        if (center[byte], left[byte], right[byte], decided[byte]) != \
+                (expected, expected - 7, expected + 7, expected):
+            env.error(f"override {expected} {delay} cycles late: center {center[byte]}, probes "
+                      f"{left[byte]} {right[byte]}, decided {decided[byte]}")
+        if env.model.write_trained[0][byte] != expected:
+            env.error(f"trained value {env.model.write_trained[0][byte]} in the model")
+    env.finish()
+
+
+@cocotb.test()
+async def test_dq_override_value(dut):
+    """Overrides equal to a probe or to the center are taken as overrides."""
+    rng = random.Random(1807)
+    env = TrackEnv(dut, rng, track_guard=1, write_min_width=16, write_limit=2)
+    await env.start()
+    env.read_rate = 0.0
+    check = WindowCheck(env)
+    await load_write_codes(env, 0, 60)
+    passing = [True] * BYTES
+
+    # Present value plus or minus the probe offset, between two windows
+    await window_round(env, check, 0, passing, passing)
+    env.push_code(0, CODE_WR_DQ, 2, 67, "override")
+    env.push_code(0, CODE_WR_DQ, 5, 53, "override")
+    await env.run(6)
+    decided = await window_round(env, check, 0, passing, passing)
+    if (decided[2], decided[5]) != (67, 53):
+        env.error(f"overrides of 67 and 53 decided as {decided[2]} and {decided[5]}")
+    left = unpack(int(dut.window_probe_left.value), 7, BYTES)
+    right = unpack(int(dut.window_probe_right.value), 7, BYTES)
+    if (left[2], right[2], left[5], right[5]) != (60, 74, 46, 60):
+        env.error(f"probes {left[2]} {right[2]} and {left[5]} {right[5]} around the overrides")
+
+    # Byte 7 moves to the limit, is overridden with its present value, and
+    # then follows the eye two taps further without a drift flag
+    left_fails = [byte != 7 for byte in range(BYTES)]
+    for _ in range(2):
+        await window_round(env, check, 0, left_fails, passing)
+    env.push_code(0, CODE_WR_DQ, 7, 62, "override")
+    await env.run(6)
+    for step in range(2):
+        decided = await window_round(env, check, 0, left_fails, passing)
+        if decided[7] != 63 + step:
+            env.error(f"byte 7 decided {decided[7]} after the override of 62, expected "
+                      f"{63 + step}")
+    flags = int(dut.drift_write.value)
+    if flags & 0x1FF:
+        env.error(f"drift flags {flags & 0x1FF:#x} of rank 0")
+    env.finish()
+
+
+# ============================================================================
+# Write DQ codes of a run transferred after the run ended
+# ============================================================================
+@cocotb.test()
+async def test_late_run_dq(dut):
+    """Sweep codes of a run that reach the PHY after TRAINING clears set the
+    center and the trained value, as the master copy shows them."""
+    rng = random.Random(1808)
+    env = TrackEnv(dut, rng, track_guard=1, write_min_width=16, write_limit=1)
+    await env.start()
+    env.read_rate = 0.0
+    check = WindowCheck(env)
+    passing = [True] * BYTES
+
+    async def end_run(trackable):
+        await env.run(1)
+        env.inputs["training"] = 0
+        if trackable:
+            env.inputs["trackable"] |= 0b0001
+
+    # Aborted run: point 30 of every byte, then point 31 of bytes 7 and 8
+    # taken by the PHY about 15 and 30 cycles after TRAINING clears. The
+    # rank is loaded afterwards.
+    env.inputs["training"] = 0b0001
+    for byte in range(BYTES):
+        env.push_code(0, CODE_WR_DQ, byte, 120, "sweep")
+    await env.run(BYTES + 4)
+    env.push_code(0, CODE_WR_DQ, 7, 124, "sweep", delay=15)
+    env.push_code(0, CODE_WR_DQ, 8, 124, "sweep", delay=30)
+    await end_run(trackable=False)
+    await env.run(40)
+
+    def load(inputs):
+        if env.cycle == load_at:
+            inputs["load"] = 0b0001
+
+    load_at = env.cycle + 1
+    env.inputs["trackable"] = 0b0001
+    await env.run(4, load)
+    decided = await window_round(env, check, 0, passing, passing)
+    center = unpack(int(dut.window_center.value), 7, BYTES)
+    left = unpack(int(dut.window_probe_left.value), 7, BYTES)
+    right = unpack(int(dut.window_probe_right.value), 7, BYTES)
+    for byte in (7, 8):
+        if (center[byte], left[byte], right[byte], decided[byte]) != (124, 117, 127, 124):
+            env.error(f"byte {byte} after a late code of 124: center {center[byte]}, probes "
+                      f"{left[byte]} {right[byte]}, decided {decided[byte]}")
+
+    # Clean run whose last code of byte 3 reaches the PHY after the rank
+    # turned trackable. A move of one tap from it is inside WRITE_LIMIT 1.
+    env.inputs["training"] = 0b0001
+    env.inputs["trackable"] = 0
+    env.push_code(0, CODE_WR_DQ, 3, 100, "sweep", delay=15)
+    await end_run(trackable=True)
+    await env.run(30)
+    left_fails = [byte != 3 for byte in range(BYTES)]
+    decided = await window_round(env, check, 0, left_fails, passing)
+    center = unpack(int(dut.window_center.value), 7, BYTES)
+    if (center[3], decided[3]) != (100, 101):
+        env.error(f"byte 3 after a late code of 100: center {center[3]}, decided {decided[3]}")
+
+    # A window that opens while the last code of a run still waits
+    env.inputs["training"] = 0b0001
+    env.inputs["trackable"] = 0
+    env.push_code(0, CODE_WR_DQ, 5, 90, "sweep", delay=12)
+    await end_run(trackable=True)
+    decided = await window_round(env, check, 0, passing, passing)
+    center = unpack(int(dut.window_center.value), 7, BYTES)
+    if (center[5], decided[5]) != (90, 90):
+        env.error(f"byte 5 with a code of 90 waiting at the window: center {center[5]}, "
+                  f"decided {decided[5]}")
+
+    flags = int(dut.drift_write.value)
+    if flags & 0x1FF:
+        env.error(f"drift flags {flags & 0x1FF:#x} of rank 0")
     env.finish()

@@ -8,13 +8,13 @@ module ow_trn_track
     input logic clk,
     input logic rst_n,
 
-    ow_trn_cfg_if.unit     cfg,
-    ow_trn_read_if.sink    reads,
-    ow_trn_code_if.source  step,
-    ow_trn_code_if.monitor applied,
-    ow_trn_epoch_if.source epochs,
-    ow_trn_window_if.track window,
-    ow_trn_stat_if.track   stat,
+    ow_trn_cfg_if.unit        cfg,
+    ow_trn_read_if.sink       reads,
+    ow_trn_code_if.source     step,
+    ow_trn_applied_if.monitor applied,
+    ow_trn_epoch_if.source    epochs,
+    ow_trn_window_if.track    window,
+    ow_trn_stat_if.track      stat,
 
     input logic [RANKS-1:0] trackable,
     input logic [RANKS-1:0] training,
@@ -57,7 +57,6 @@ module ow_trn_track
   lane_mask_t                                                             busy_q;
   lane_mask_t                                                             request_q;
   lane_mask_t                                                             request_up_q;
-  lane_mask_t                                                             sent_q;
   lane_mask_t                                                             held_q;
 
   // ==========================================================================
@@ -108,11 +107,13 @@ module ow_trn_track
   // The monitor is registered once. The epoch of a code accepted by the PHY
   // in cycle a advances at the edge that ends cycle a+2, so data enables
   // registered by the DFI path from cycle a+3 on carry the new epoch.
-  logic                    applied_valid_q;
-  logic       [RANK_W-1:0] applied_rank_q;
-  code_kind_e              applied_kind_q;
-  logic       [BYTE_W-1:0] applied_byte_q;
-  logic       [CODE_W-1:0] applied_value_q;
+  logic                      applied_valid_q;
+  logic                      applied_waiting_q;
+  logic         [RANK_W-1:0] applied_rank_q;
+  code_kind_e                applied_kind_q;
+  logic         [BYTE_W-1:0] applied_byte_q;
+  logic         [CODE_W-1:0] applied_value_q;
+  code_source_e              applied_source_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,59 +125,37 @@ module ow_trn_track
   end
 
   always_ff @(posedge clk) begin
-    applied_rank_q  <= applied.code.rank;
-    applied_kind_q  <= applied.code.kind;
-    applied_byte_q  <= applied.code.index[BYTE_W-1:0];
-    applied_value_q <= applied.code.value;
-  end
-
-  // Every read DQS or gate code advances its byte's epoch. A code of a lane
-  // with a step sent is that step when it carries the step's value, which is
-  // the lane's current value plus or minus one, because nothing else changes
-  // the current value while the step is out. Any other code clears the lane's
-  // counter and ends its step: the code channel drops a step of a lane that
-  // another source has overtaken, so the step will never be applied. Outside
-  // training such a code is an override and becomes the trained value.
-  logic                                    applied_lane;
-  logic       [LANE_KINDS-1:0]             applied_kind_hit;
-  logic                                    applied_step;
-  logic                                    applied_other;
-  logic                                    applied_override;
-  lane_mask_t                              cancel;
-
-  // Lane state of the applied code's byte
-  logic       [LANE_KINDS-1:0][CODE_W-1:0] applied_current;
-  logic       [LANE_KINDS-1:0]             applied_sent;
-  logic       [LANE_KINDS-1:0]             applied_up;
-
-  always_comb begin
-    applied_current = '0;
-    applied_sent    = '0;
-    applied_up      = '0;
-    for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-      if (applied_byte_q == BYTE_W'(byte_index)) begin
-        applied_current[KIND_READ] = CODE_W'(read_current_q[applied_rank_q][byte_index]);
-        applied_current[KIND_GATE] = gate_current_q[applied_rank_q][byte_index];
-        applied_sent               = sent_q[applied_rank_q][byte_index];
-        applied_up                 = request_up_q[applied_rank_q][byte_index];
-      end
+    if (!rst_n) begin
+      applied_waiting_q <= 1'b1;
+    end else begin
+      applied_waiting_q <= applied.waiting;
     end
   end
+
+  always_ff @(posedge clk) begin
+    applied_rank_q   <= applied.code.rank;
+    applied_kind_q   <= applied.code.kind;
+    applied_byte_q   <= applied.code.index[BYTE_W-1:0];
+    applied_value_q  <= applied.code.value;
+    applied_source_q <= applied.source;
+  end
+
+  // Every read DQS or gate code advances its byte's epoch. A code of another
+  // source clears the lane's counter and ends its step, because the code
+  // channel drops a step of a lane that another source has overtaken. Outside
+  // training such a code becomes the trained value.
+  logic                        applied_lane;
+  logic       [LANE_KINDS-1:0] applied_kind_hit;
+  logic                        applied_other;
+  logic                        applied_override;
+  lane_mask_t                  cancel;
 
   always_comb begin
     applied_kind_hit = '0;
     applied_kind_hit[KIND_READ] = applied_kind_q == CODE_RD_DQS;
     applied_kind_hit[KIND_GATE] = applied_kind_q == CODE_GATE;
     applied_lane = applied_valid_q && |applied_kind_hit;
-    applied_step = 1'b0;
-    for (int kind = 0; kind < LANE_KINDS; kind++) begin
-      if (applied_kind_hit[kind] && applied_sent[kind] &&
-          applied_value_q == (applied_up[kind] ? applied_current[kind] + 1'b1 :
-                                                 applied_current[kind] - 1'b1)) begin
-        applied_step = applied_lane;
-      end
-    end
-    applied_other = applied_lane && !applied_step;
+    applied_other = applied_lane && applied_source_q != SOURCE_STEP;
     applied_override = applied_other && !training[applied_rank_q];
     cancel = '0;
     if (applied_other) begin
@@ -436,10 +415,8 @@ module ow_trn_track
   // stable because an override cancels the request of its own lane.
   logic                    step_valid_q;
   code_t                   step_code_q;
-  logic       [LANE_W-1:0] step_lane_q;
   logic       [LANE_W-1:0] last_pick_q;
   logic                    step_free;
-  logic                    step_fire;
   logic       [ LANES-1:0] candidates;
   logic       [ LANES-1:0] candidates_after;
   logic                    pick_valid;
@@ -452,7 +429,6 @@ module ow_trn_track
   lane_mask_t              picked;
 
   assign step_free  = !step_valid_q || step.ready;
-  assign step_fire  = step_valid_q && step.ready;
   assign candidates = request_q & ~cancel;
 
   always_comb begin
@@ -517,44 +493,12 @@ module ow_trn_track
     end
   end
 
-  // A step held in the output register when another source's code of its
-  // lane is accepted is void: the code channel drops it, so taking it does
-  // not make the lane sent.
-  logic step_void_q;
-  logic step_overtaken;
-
-  always_comb begin
-    step_overtaken = 1'b0;
-    for (int rank = 0; rank < RANKS; rank++) begin
-      for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-        for (int kind = 0; kind < LANE_KINDS; kind++) begin
-          if (cancel[rank][byte_index][kind] && step_lane_q == lane_index(
-                  rank, byte_index, kind
-              )) begin
-            step_overtaken = step_valid_q;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step_void_q <= 1'b0;
-    end else if (step_free) begin
-      step_void_q <= 1'b0;
-    end else if (step_overtaken) begin
-      step_void_q <= 1'b1;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (step_free && pick_valid) begin
       step_code_q.rank  <= pick_rank;
       step_code_q.kind  <= pick_gate ? CODE_GATE : CODE_RD_DQS;
       step_code_q.index <= CODE_INDEX_W'(pick_byte);
       step_code_q.value <= pick_up ? pick_current + 1'b1 : pick_current - 1'b1;
-      step_lane_q       <= pick_lane;
     end
   end
 
@@ -564,24 +508,9 @@ module ow_trn_track
   // ==========================================================================
   // Lane progress
   // ==========================================================================
-  lane_mask_t fired;
-  lane_mask_t stepped;
   lane_mask_t cleared_hold;
 
   always_comb begin
-    fired = '0;
-    for (int rank = 0; rank < RANKS; rank++) begin
-      for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-        for (int kind = 0; kind < LANE_KINDS; kind++) begin
-          fired[rank][byte_index][kind] = step_fire &&
-              step_lane_q == lane_index(rank, byte_index, kind);
-        end
-      end
-    end
-    stepped = '0;
-    if (applied_step) begin
-      stepped[applied_rank_q][applied_byte_q] = applied_kind_hit;
-    end
     cleared_hold = '0;
     for (int rank = 0; rank < RANKS; rank++) begin
       cleared_hold[rank] = {(BYTES * LANE_KINDS) {stat.flag_clear[rank]}};
@@ -593,7 +522,6 @@ module ow_trn_track
       busy_q       <= '0;
       request_q    <= '0;
       request_up_q <= '0;
-      sent_q       <= '0;
       held_q       <= '0;
     end else begin
       busy_q    <= (busy_q | check_request) & ~advance_lane;
@@ -605,7 +533,6 @@ module ow_trn_track
           end
         end
       end
-      sent_q <= (sent_q | (fired & ~{LANES{step_void_q}})) & ~stepped & ~cancel;
       held_q <= (held_q | check_hold) & ~cleared_hold;
     end
   end
@@ -644,9 +571,11 @@ module ow_trn_track
       .settle        (settle),
       .flag_clear    (stat.flag_clear),
       .applied_valid (write_applied),
+      .applied_source(applied_source_q),
       .applied_rank  (applied_rank_q),
       .applied_byte  (applied_byte_q),
       .applied_value (applied_value_q[DELAY_W-1:0]),
+      .codes_waiting (applied_waiting_q),
       .drift_write   (stat.drift_write),
       .collapse      (stat.collapse),
       .drift_event   (write_drift_event),
