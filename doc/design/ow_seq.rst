@@ -162,7 +162,8 @@ one read op, background 7 (not compared), column 0 and ``fence`` set, so
 issue holds each one until the previous has returned.
 
 A PAUSE emits nothing. It waits until the engine is drained (section 3.2) and
-then counts its cycles. The next step carries ``fence``.
+then counts its cycles. The next step carries ``fence``. A PAUSE after a pass
+with a write releases the windows in use (section 3.4).
 
 3 Run control
 =============
@@ -275,7 +276,9 @@ fenced. A fenced pass whose ``hits`` leave out a marked window waits for
 ``engine_idle`` before it starts, so the replaced windows are released only
 once every op of the earlier passes has its response. When the old mask lies
 within the new ``hits`` the fence is left to issue and the pass starts at
-once, so a run inside one window keeps its rate. The mask is cleared at
+once, so a run inside one window keeps its rate. A PAUSE after a pass with a
+write is a fenced boundary as well, and the mask is cleared in the first cycle
+of its wait with ``engine_idle`` high. The mask is cleared at
 START and in every state other than ACTIVE, STOPPING and ABORTING, which is
 the end of the run and the end of an abort.
 
@@ -288,9 +291,10 @@ and is cleared in the next cycle. A run that ends in DONE, ABORTED or
 PROG_ERROR is drained already, so the bits fall one cycle after the end. In
 FATAL, ops and IDs can remain, and the bits stay until they are gone or a
 reset clears them. A bit therefore falls only in the cycle after
-``engine_idle`` was high, either at a fenced start that leaves the window or
-after the run, so every op in the sequencer, the address map, issue and the
-share unit's BIST stage, and every response still owed, belongs to a window
+``engine_idle`` was high, at a fenced start that leaves the window, in the
+wait of a PAUSE after a write or after the run, so every op in the
+sequencer, the address map, issue and the share unit's BIST stage, and every
+response still owed, belongs to a window
 in the mask. The window-change stop below uses the combinational mask, not
 this register.
 
@@ -397,6 +401,11 @@ windows_busy_kept_to_idle      ``windows_busy`` kept after ABORT, a
                                window-change stop and a fatal error until the
                                engine is empty, cleared by a reset in FATAL
                                and in mid-element
+window_use_ends_at_pause       a PAUSE after a write clears the mask and
+                               ``windows_busy``, so a later commit that widens
+                               the window runs on and one that shrinks it
+                               gives ERROR 5 at the next element, ERROR 9 in
+                               a second PAUSE after a read-only element
 =============================  =================================================
 
 The step comparison covers the ops up to ``op_count``. The specification
@@ -407,9 +416,10 @@ not by the model comparison.
 The bound of drain_follows_issue comes from section 3.2 and not from the
 specification, which gives no drain latency. The same-cycle rule of
 window_change_same_cycle, the recheck of window_recheck_before_start, the
-release of windows in use at a drained fenced start and the timing of
-``windows_busy`` are rules of this design. The expected masks of the
-windows_busy tests are computed in the test from the windows and ranges.
+release of windows in use at a drained fenced start or in the wait of a
+PAUSE, and the timing of ``windows_busy`` are rules of this design. The
+expected masks of the windows_busy tests are computed in the test from the
+windows and ranges.
 The ow_addr tests in ``dv/tests/test_addr.py`` include idle_flag, which
 compares ``addr_idle`` with a count of the steps held under backpressure.
 

@@ -1339,3 +1339,78 @@ async def pulse_reset(dut):
     dut.rst_n.value = 0
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+
+
+# ============================================================================
+# Window use across a pause
+# ============================================================================
+PAUSE_CYCLES = 4000
+PAUSE_COUNTED = 200
+
+
+async def wait_engine_idle(bench, limit=200):
+    for _ in range(limit):
+        await FallingEdge(bench.dut.clk)
+        if int(bench.dut.engine_idle.value):
+            return
+    raise AssertionError("engine not idle within %d cycles" % limit)
+
+
+@cocotb.test()
+async def window_use_ends_at_pause(dut):
+    """A pause after a writing element is a fenced pass boundary, so the
+    window of that element is no longer in use or busy once the pause has
+    its responses. A later commit that widens the window lets the run go
+    on, and one that shrinks it past the next element gives ERROR 5 at that
+    element. After a read-only element neither of two pauses is fenced, so
+    the same commit in the second one stops the run with ERROR 9."""
+    bench = await bench_up(dut, 120, ready_chance=1.0)
+    windows = [(1, 0, 0, 100)] + [NO_WINDOW] * 3
+    widened = [(1, 0, 0, 200)] + [NO_WINDOW] * 3
+    shrunk = [(1, 0, 0, 5)] + [NO_WINDOW] * 3
+    ranges = [span(col=(0, 7), row=(10, 10))]
+    cases = [
+        ("widened", [(1, 0), (0, 0)], widened, [PAUSE_CYCLES]),
+        ("shrunk", [(1, 0), (0, 0)], shrunk, [PAUSE_CYCLES]),
+        ("read-only", [(0, 0)], widened, [PAUSE_COUNTED // 2, PAUSE_CYCLES]),
+    ]
+    for label, ops, new_set, pauses in cases:
+        bench.steps = []
+        bench.events = []
+        await FallingEdge(dut.clk)
+        dut.windows.value = pack_windows(windows)
+        cfg = small_config(ranges, wm.MODE_ONLINE, windows)
+        program = ([wm.element(0, ops)] + [wm.pause(cycles) for cycles in pauses]
+                   + [wm.element(0, [(0, 0)]), wm.end()])
+        last = len(program) - 2
+        await bench.load(program, cfg)
+        await bench.pulse("cmd_start")
+        while len(bench.steps) < 8:
+            await FallingEdge(dut.clk)
+        await wait_engine_idle(bench)
+        for _ in range(PAUSE_COUNTED):
+            await FallingEdge(dut.clk)
+        assert len(bench.steps) == 8, "%s: step during the pause" % label
+        writes = any(write for write, _ in ops)
+        in_use = 0 if writes else 0b0001
+        assert int(dut.in_use.value) == in_use, "%s: in use %x during the pause" % (
+            label, int(dut.in_use.value))
+        assert int(dut.windows_busy.value) == in_use, "%s: busy %x during the pause" % (
+            label, int(dut.windows_busy.value))
+
+        await commit(bench, new_set, 0b0001, 0b0001)
+        state = await bench.wait_final(limit=2 * PAUSE_CYCLES)
+        if not writes:
+            assert state == ST_PROG_ERROR, "%s: state %d" % (label, state)
+            assert int(dut.error.value) == ERR_WINDOW_CHANGE, "%s: error %d" % (
+                label, int(dut.error.value))
+            assert int(dut.error_index.value) == last - 1, "%s: index %d" % (
+                label, int(dut.error_index.value))
+            compare_steps(bench.steps, wm.run_program(program, cfg).steps[:8], label)
+        elif new_set is shrunk:
+            first = wm.run_program([program[0], wm.end()], cfg).steps
+            bench.check_outcome(state, wm.Outcome(first, ERR_WINDOW, last), label)
+        else:
+            after = small_config(ranges, wm.MODE_ONLINE, new_set)
+            bench.check_outcome(state, wm.run_program(program, after), label)
+

@@ -368,10 +368,15 @@ module ow_seq_emit
   // A started element or hammer marks the windows that hold its range. A
   // fenced start replaces the mask, because it either waited for the engine
   // to drain or the old mask lies within its own.
+  // A pause after a writing pass is a fenced boundary too. It clears the
+  // mask only once the engine is empty, because windows_busy follows the
+  // mask and must cover every op still owed a response.
   logic [PROG_IDX_W-1:0] running_q;
   logic                  mark;
+  logic                  pause_release;
 
   assign mark = load_element || load_hammer;
+  assign pause_release = enable && state == EMIT_PAUSE_WAIT && prev_write && engine_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n || launch || release_windows) begin
@@ -394,6 +399,8 @@ module ow_seq_emit
       in_use = pass.hits;
     end else if (mark) begin
       in_use = in_use_q | pass.hits;
+    end else if (pause_release) begin
+      in_use = '0;
     end else begin
       in_use = in_use_q;
     end
