@@ -406,6 +406,8 @@ window_use_ends_at_pause       a PAUSE after a write clears the mask and
                                the window runs on and one that shrinks it
                                gives ERROR 5 at the next element, ERROR 9 in
                                a second PAUSE after a read-only element
+offline_window_change          a commit that changes the window of the running
+                               element in offline mode leaves the run going
 =============================  =================================================
 
 The step comparison covers the ops up to ``op_count``. The specification
@@ -457,8 +459,9 @@ a_fenced_drained     a fenced start that releases windows only with
 a_engine_idle        ``engine_idle`` only with every stage empty
 a_wait_drain         no move to ACTIVE from WAIT_DRAIN during a drain
 a_end_drained        DONE, ABORTED and PROG_ERROR entered only when drained
-a_window_stop        a commit that changes a window in use in ACTIVE leads
-                     to STOPPING with ERROR 9 and ``halt``
+a_window_stop        a commit that changes a window in use in ACTIVE,
+                     online or diagnostic, leads to STOPPING with ERROR 9
+                     and ``halt``
 a_window_stop_halts  ``halt`` throughout STOPPING after a window change
 a_in_use_released    no window in use after the run
 a_in_use_marked      a started pass marks its ``hits``

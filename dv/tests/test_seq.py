@@ -1414,3 +1414,28 @@ async def window_use_ends_at_pause(dut):
             after = small_config(ranges, wm.MODE_ONLINE, new_set)
             bench.check_outcome(state, wm.run_program(program, after), label)
 
+
+# ============================================================================
+# Offline windows
+# ============================================================================
+@cocotb.test()
+async def offline_window_change(dut):
+    """Offline runs ignore the windows: a commit that changes the window
+    holding the running element leaves the run going to DONE, and no bound
+    check fires on it."""
+    bench = await bench_up(dut, 121, ready_chance=0.3)
+    windows = [(1, 0, 0, 100)] + [NO_WINDOW] * 3
+    grown = [(1, 0, 0, 200)] + [NO_WINDOW] * 3
+    cfg = small_config([span(col=(0, 127), row=(10, 11))], wm.MODE_OFFLINE, windows)
+    program = [wm.element(0, [(1, 0)]), wm.element(0, [(0, 0)]), wm.end()]
+    await bench.load(program, cfg)
+    await bench.pulse("cmd_start")
+    while len(bench.steps) < 30:
+        await FallingEdge(dut.clk)
+    assert int(dut.in_use.value) == 0b0001
+    await commit(bench, grown, 0b0001, 0b0001)
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+        assert int(dut.state.value) == ST_ACTIVE, "offline run stopped on a window change"
+    state = await bench.wait_final()
+    bench.check_outcome(state, wm.run_program(program, cfg), "offline change")

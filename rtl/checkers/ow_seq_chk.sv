@@ -413,8 +413,8 @@ module ow_seq_chk
 
   a_window_stop :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      state == RUN_ACTIVE && window_commit && (window_changed & in_use) != '0 &&
-      !abort && !fatal |=> state == RUN_STOPPING && error == ERR_WINDOW_CHG && halt)
+      state == RUN_ACTIVE && mode != MODE_OFFLINE && window_commit &&
+      (window_changed & in_use) != '0 && !abort && !fatal |=> state == RUN_STOPPING && error == ERR_WINDOW_CHG && halt)
   else $error("window in use changed without a stop");
 
   a_window_stop_halts :
