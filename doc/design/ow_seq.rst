@@ -137,9 +137,9 @@ pass has been taken, so one idle cycle separates two passes when the fetch
 side is ahead. A program of one-address elements runs at one step every two
 cycles. An element or hammer descriptor is not taken while ``run.drain_busy``
 is high, nor in the cycle of a pulse that announces a new window, because the
-share unit shows that drain only from the next cycle. A fenced one (section
-2.5) whose mask leaves out a window marked by an earlier pass is not taken
-until ``engine_idle`` is high (section 3.4).
+share unit shows that drain only from the next cycle. One at a fenced
+boundary whose mask leaves out a window marked by an earlier pass is not
+taken until ``engine_idle`` is high (section 3.4).
 
 2.5 Fences
 ----------
@@ -271,14 +271,17 @@ persistency. Issue takes and drops it while ``halt`` is high.
 ------------------
 
 The emit side keeps a mask of the windows in use. When an element or hammer
-starts, its ``hits`` are added to the mask, or replace it when the pass is
-fenced. A fenced pass whose ``hits`` leave out a marked window waits for
-``engine_idle`` before it starts, so the replaced windows are released only
-once every op of the earlier passes has its response. When the old mask lies
-within the new ``hits`` the fence is left to issue and the pass starts at
-once, so a run inside one window keeps its rate. A PAUSE after a pass with a
-write is a fenced boundary as well, and the mask is cleared in the first cycle
-of its wait with ``engine_idle`` high. The mask is cleared at
+starts, its ``hits`` are added to the mask, or replace it at a fenced
+boundary. A boundary is fenced when the starting element has a write or the
+last pass that emitted steps had one. The fence of hammer steps and the fence
+after a PAUSE (section 2.5) keep the order of ops only and leave the mask
+alone. A pass at a fenced boundary whose ``hits`` leave out a marked window
+waits for ``engine_idle`` before it starts, so the replaced windows are
+released only once every op of the earlier passes has its response. When the
+old mask lies within the new ``hits`` the fence is left to issue and the pass
+starts at once, so a run inside one window keeps its rate. A PAUSE after a
+pass with a write is a fenced boundary as well, and the mask is cleared in
+the first cycle of its wait with ``engine_idle`` high. The mask is cleared at
 START and in every state other than ACTIVE, STOPPING and ABORTING, which is
 the end of the run and the end of an abort.
 
@@ -294,9 +297,8 @@ reset clears them. A bit therefore falls only in the cycle after
 ``engine_idle`` was high, at a fenced start that leaves the window, in the
 wait of a PAUSE after a write or after the run, so every op in the
 sequencer, the address map, issue and the share unit's BIST stage, and every
-response still owed, belongs to a window
-in the mask. The window-change stop below uses the combinational mask, not
-this register.
+response still owed, belongs to a window in the mask. The window-change stop
+below uses the combinational mask, not this register.
 
 In ACTIVE a ``cfg.window_commit`` pulse whose ``cfg.window_changed`` meets
 the mask stops the run (section 3.1). The mask used here includes the
@@ -408,6 +410,10 @@ window_use_ends_at_pause       a PAUSE after a write clears the mask and
                                a second PAUSE after a read-only element
 offline_window_change          a commit that changes the window of the running
                                element in offline mode leaves the run going
+window_use_read_only_boundary  a hammer, and an element after a PAUSE, that
+                               follow a read-only element in another window
+                               keep that window in use, ERROR 9 at the later
+                               pass
 =============================  =================================================
 
 The step comparison covers the ops up to ``op_count``. The specification
@@ -463,6 +469,8 @@ a_window_stop        a commit that changes a window in use in ACTIVE,
                      online or diagnostic, leads to STOPPING with ERROR 9
                      and ``halt``
 a_window_stop_halts  ``halt`` throughout STOPPING after a window change
+a_pause_released     no window in use once a PAUSE after a write has the
+                     engine empty
 a_in_use_released    no window in use after the run
 a_in_use_marked      a started pass marks its ``hits``
 a_busy_step          online and diagnostic, the ``hits`` of the pass of a

@@ -1439,3 +1439,43 @@ async def offline_window_change(dut):
         assert int(dut.state.value) == ST_ACTIVE, "offline run stopped on a window change"
     state = await bench.wait_final()
     bench.check_outcome(state, wm.run_program(program, cfg), "offline change")
+
+
+# ============================================================================
+# Window use across read-only boundaries
+# ============================================================================
+@cocotb.test()
+async def window_use_read_only_boundary(dut):
+    """A hammer, and an element after a pause, that follow a read-only
+    element in another window start at a boundary that is not fenced, so the
+    window of the read-only element stays in use. A commit that widens it
+    while the later pass runs stops the run with ERROR 9 at that pass."""
+    bench = await bench_up(dut, 122, ready_chance=0.3)
+    windows = [(1, 0, 0, 100), (1, 1, 0, 100), NO_WINDOW, NO_WINDOW]
+    widened = [(1, 0, 0, 200), (1, 1, 0, 100), NO_WINDOW, NO_WINDOW]
+    ranges = [span(col=(0, 3), row=(10, 10)), span(col=(0, 127), row=(20, 20), rank=(1, 1))]
+    cases = [
+        ("hammer", [wm.element(0, [(0, 0)]), wm.hammer(20, 30, 0, 0, 1, 64), wm.end()], 1),
+        ("after pause", [wm.element(0, [(0, 0)]), wm.pause(50),
+                         wm.element(1, [(0, 0)]), wm.end()], 2),
+    ]
+    for label, program, index in cases:
+        bench.steps = []
+        bench.events = []
+        await FallingEdge(dut.clk)
+        dut.windows.value = pack_windows(windows)
+        cfg = small_config(ranges, wm.MODE_ONLINE, windows)
+        await bench.load(program, cfg)
+        await bench.pulse("cmd_start")
+        while len(bench.steps) < 4 + 10:
+            await FallingEdge(dut.clk)
+        assert int(dut.in_use.value) == 0b0011, "%s: in use %x" % (label, int(dut.in_use.value))
+        await commit(bench, widened, 0b0001, 0b0001)
+        state = await bench.wait_final()
+        assert state == ST_PROG_ERROR, "%s: state %d" % (label, state)
+        assert int(dut.error.value) == ERR_WINDOW_CHANGE, "%s: error %d" % (
+            label, int(dut.error.value))
+        assert int(dut.error_index.value) == index, "%s: index %d" % (
+            label, int(dut.error_index.value))
+        expected = wm.run_program(program, cfg).steps
+        compare_steps(bench.steps, expected[:len(bench.steps)], label)

@@ -382,6 +382,27 @@ module ow_seq_chk
     final_before <= !run_state;
   end
 
+  // A write in the last element, hammer or pause taken makes the next
+  // boundary fenced. A hammer of no pairs is not a pass here.
+  logic last_wrote;
+  logic pause_after_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      last_wrote <= 1'b0;
+    end else if (pass_mark || (pass_valid && pass_ready && pass.kind == PASS_PAUSE)) begin
+      last_wrote <= pass.kind == PASS_ELEMENT && pass_writes;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      pause_after_write <= 1'b0;
+    end else if (pass_valid && pass_ready) begin
+      pause_after_write <= pass.kind == PASS_PAUSE && last_wrote;
+    end
+  end
+
   a_no_start_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       pass_start |-> !drain_busy && !(window_commit && window_new != '0))
@@ -389,7 +410,7 @@ module ow_seq_chk
 
   a_fenced_drained :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      pass_start && (pass.kind == PASS_HAMMER || (pass.kind == PASS_ELEMENT && pass_writes)) &&
+      pass_start && ((pass.kind == PASS_ELEMENT && pass_writes) || last_wrote) &&
       (in_use_held & ~pass.hits) != '0 |-> engine_idle)
   else $error("fenced pass started before the engine drained");
 
@@ -421,6 +442,12 @@ module ow_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       state == RUN_STOPPING && error == ERR_WINDOW_CHG |-> halt)
   else $error("window change stop without halt");
+
+  a_pause_released :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      pause_after_write && state == RUN_ACTIVE && engine_idle && !(pass_valid && pass_ready)
+      |=> in_use_held == '0)
+  else $error("window still in use in a pause after a write");
 
   a_in_use_released :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)

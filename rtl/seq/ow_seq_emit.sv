@@ -104,8 +104,11 @@ module ow_seq_emit
   // that leaves windows of earlier passes also waits until the engine is
   // drained, because that is the boundary that releases them. Without such
   // windows the fence is left to issue, so a run in one window keeps its rate.
+  // Only a write in the pass or in the last pass with steps makes the
+  // boundary fenced here. The fence of hammer steps and the fence after a
+  // pause keep the order of ops but release no window.
   assign pass_starts = pass.kind == PASS_ELEMENT || pass.kind == PASS_HAMMER;
-  assign pass_fenced = pass.kind == PASS_HAMMER || element_writes || prev_write || force_fence;
+  assign pass_fenced = (pass.kind == PASS_ELEMENT && element_writes) || prev_write;
   assign pass_releases = (in_use_q & ~pass.hits) != '0;
   assign start_blocked = pass_starts &&
                          (drain_busy || announce_new ||
