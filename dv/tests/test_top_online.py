@@ -223,7 +223,8 @@ class Feeder:
 
     Every burst takes fresh addresses, so reads and writes never meet and the
     reference memory stays exact. Lengths over 64 beats use 16-byte beats so
-    that a burst stays within its 4 KB page.
+    that a burst stays within its 4 KB page. The lengths are a tuple to choose
+    from or a function of the feeder's random generator.
     """
 
     def __init__(self, online, prefix, kinds=("read", "write"), lengths=(1,), depth=40, beats=640, ids=range(16)):
@@ -246,7 +247,7 @@ class Feeder:
         self.task = cocotb.start_soon(self._run())
 
     def _issue(self):
-        beats = self.rng.choice(self.lengths)
+        beats = self.lengths(self.rng) if callable(self.lengths) else self.rng.choice(self.lengths)
         size = 6 if beats <= 64 else 4
         span = beats << size
         self.cursor = (self.cursor + span - 1) // span * span
@@ -971,3 +972,97 @@ async def commit_in_mid_burst(dut):
     for text in problems:
         online.bench.sampler.error(text)
     await online.finish("commit in mid-burst")
+
+
+# -----------------------------------------------------------------------------
+# Share with mission writes under W backpressure
+# -----------------------------------------------------------------------------
+PUSHBACK_READY   = 0.8
+PUSHBACK_WINDOWS = 6
+PUSHBACK_ROWS    = 64
+PUSHBACK_RANGE   = 32
+
+
+def short_or_long(rng):
+    """One or two beats half the time, otherwise up to 256."""
+    if rng.random() < 0.5:
+        return rng.choice((1, 2))
+    return rng.randint(1, 256)
+
+
+async def share_write_pushback(dut, seed):
+    """Both ports saturated with INCR writes while the controller holds AWREADY, WREADY and BVALID low at random.
+
+    Every 4,096-cycle window from START is judged, the first included.
+    """
+    name = f"writes under W backpressure, seed {seed}"
+    online = await bring_up(dut, seed)
+    env = online.env
+    ctrl = env.ctrl
+    ctrl.read_latency = (20, 60)
+    ctrl.write_latency = (10, 30)
+    ctrl.interleave = True
+    ctrl.read_queue_limit = CONTROLLER_QUEUE
+    ctrl.write_queue_limit = CONTROLLER_QUEUE
+    ctrl.ready_prob = {"aw": PUSHBACK_READY, "w": PUSHBACK_READY, "ar": 1.0}
+    ctrl.valid_prob = {"r": 1.0, "b": PUSHBACK_READY}
+
+    # Window 0 over 64 rows, March C- over 32 rows, 16 banks and 4 columns
+    weights = (online.rng.randint(1, 4), online.rng.randint(1, 4))
+    await online.window(0, 1, 0, 0, PUSHBACK_ROWS - 1)
+    await online.commit()
+    await online.wait_active()
+    await online.bist_range(0, PUSHBACK_RANGE - 1)
+    await online.program([loop(6, 1000)] + march_c_minus(fast=FAST_BG) + [end()])
+    await online.write(SHARE, SHARE_EIGHTH)
+    await online.write(PORT_WEIGHT, weights[0] | (weights[1] << 8))
+    await online.write(IRQ_STATUS, 0xFF)
+
+    for prefix in ("tm_axi", "cpu_axi"):
+        Feeder(online, prefix, kinds=("write",), lengths=short_or_long, depth=16, beats=16 * 256)
+    await ClockCycles(dut.clk, 200)
+    status = await online.start()
+    assert status & 0xF == STATE_RUNNING, f"{name}: START in online mode gave STATUS 0x{status:08x}"
+    begin = online.cycle
+    online.share.begin(begin)
+    await ClockCycles(dut.clk, PUSHBACK_WINDOWS * SHARE_WINDOW + 64)
+    last = online.cycle
+    online.stop_feeders()
+    status = await online.status()
+    stopped = await online.stop()
+
+    figures = online.share.windows(begin, last, SHARE_WINDOW)
+    tiles = [online.share.windows(first, first + SHARE_WINDOW, SHARE_WINDOW)
+             for first in range(begin, last - SHARE_WINDOW + 1, SHARE_WINDOW)]
+    low, low_at = figures["lowest"]
+    high, high_at = figures["highest"]
+    waits = online.bench.wait.worst()
+    log.info(f"share {name}: PORT_WEIGHT {weights}, BIST share of consecutive windows from START "
+             f"{[round(100 * tile['lowest'][0], 2) for tile in tiles]}%, worst windows {100 * low:.2f}% at cycle "
+             f"{low_at} and {100 * high:.2f}% at cycle {high_at}, overall {figures['bist']} of {figures['beats']} "
+             f"data beats in {figures['cycles']} cycles, longest port wait {waits[0]}, head wait {waits[1]}, "
+             f"STATUS 0x{status:08x} before ABORT")
+    problems = []
+    if status & 0xF != STATE_RUNNING:
+        problems.append(f"BIST left the run during the measurement, STATUS 0x{status:08x}")
+    if stopped & 0xF != STATE_ABORTED:
+        problems.append(f"ABORT gave STATUS 0x{stopped:08x}")
+    if not (SHARE_LOW <= low and high <= SHARE_HIGH):
+        problems.append(f"BIST share {100 * low:.2f}% to {100 * high:.2f}% of the data beats, target 11.5% to 13.5%")
+
+    # The share is reported even when a checker of the drain fails
+    try:
+        await online.finish(f"share {name}")
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, f"{name}: " + "; ".join(problems)
+
+
+@cocotb.test()
+async def share_write_pushback_1(dut):
+    await share_write_pushback(dut, 11)
+
+
+@cocotb.test()
+async def share_write_pushback_2(dut):
+    await share_write_pushback(dut, 12)
