@@ -16,7 +16,7 @@ from axi_checkers import (DECERR, FIXED, INCR, OKAY, SLVERR, WRAP, FirewallMonit
 from dram_faults import Cell, RowFault, StuckAt, Transition
 from ow_ref import (BG_SOLID, FAST_COL, FAST_ROW, MODE_DIAG, MODE_OFFLINE, MODE_ONLINE, REG,
                     STATE_ABORTED, STATE_DONE, STATE_FATAL, STATE_PROG_ERROR, AddressMap, Config,
-                    LogRecord, Phys, Range, element, end, loop, march_c_minus)
+                    LogRecord, Phys, Range, element, end, loop, march_c_minus, pause)
 from scoreboards import FirewallScoreboard, RequestScoreboard
 from top_env import TopEnv
 
@@ -1894,5 +1894,135 @@ async def diag_other_window_removed_and_restored(dut):
                 bench.expect(inside, f"{what}: read of row B taken at {request.cycle} forwarded at cycle "
                              f"{part.valid_cycle}, outside the removals {spans}")
     bench.expect(passed >= 2, f"{what}: only {passed} reads of row B forwarded during the removals")
+    await bench.check_log(what)
+    await bench.finish(what)
+
+
+# =============================================================================
+# Window use ended by a fenced pass boundary
+# =============================================================================
+USE_WINDOW  = (1, 0, 100, 115)
+USE_WIDER   = (1, 0, 100, 131)
+USE_SHRUNK  = (1, 0, 100, 103)
+USE_ROWS    = (100, 107)
+USE_PAUSE   = 4000
+PAUSE_WAIT  = 200
+OTHER_ROWS  = (200, 215)
+
+
+class BistResponses:
+    """Count and cycle of the BIST responses taken from the controller."""
+
+    def __init__(self, bench):
+        self.count = 0
+        self.last = None
+        self.bench = bench
+        bench.env.ctrl.on_b.append(self._on_b)
+        bench.env.ctrl.on_r.append(self._on_r)
+
+    def _on_b(self, beat):
+        if beat.axi_id >> 7 == 0 and not beat.txn.stray:
+            self.count += 1
+            self.last = beat.cycle
+
+    def _on_r(self, beat):
+        if beat.axi_id >> 7 == 0 and beat.last and not beat.txn.stray:
+            self.count += 1
+            self.last = beat.cycle
+
+
+async def pause_commit_case(dut, seed, new_window, shrunk):
+    """Element "w0,r0" in window 0, PAUSE, element "r0" over the same rows, and window 0 changed in the pause."""
+    what = f"{'shrunk' if shrunk else 'widened'} window 0 committed in a pause after a write"
+    bench = await bring_up(dut, seed, stall=0.1)
+    env = bench.env
+    windows = [USE_WINDOW, NO_WINDOW, NO_WINDOW, NO_WINDOW]
+    program = [element(0, ops="w0,r0"), pause(USE_PAUSE), element(0, ops="r0"), end()]
+    cfg = await setup_online(bench, windows, *USE_ROWS, program)
+
+    # Element 2 is refused by the shrunk set, so the model runs element 0 alone
+    if shrunk:
+        bench.attach(cfg, program[:2] + [end()])
+    steps = (USE_ROWS[1] - USE_ROWS[0] + 1) * 4
+    responses = BistResponses(bench)
+    background(bench, bursts=40)
+    await start(bench)
+    await bench.until(lambda: responses.count >= 2 * steps and bench.bist_open() == 0, 40_000,
+                      "every response of element 0")
+    first_pause_cycle = responses.last
+    await ClockCycles(dut.clk, PAUSE_WAIT)
+    before = await bench.status()
+    await bench.window(0, *new_window)
+    await bench.commit()
+    commit_cycle = bench.cycle
+    await ClockCycles(dut.clk, 6)
+    after = await bench.status()
+    final = await env.wait_final(RUN_LIMIT)
+    irq_status = await bench.read(IRQ_STATUS)
+    log.info(f"{what}: last response of element 0 at cycle {first_pause_cycle}, commit at {commit_cycle}, STATUS "
+             f"0x{before:08x} before and 0x{after:08x} after it, {final}, ERROR_INDEX {final.error_index}, "
+             f"{responses.count} BIST responses")
+    bench.expect(state_of(before) == STATE_RUNNING and commit_cycle < first_pause_cycle + USE_PAUSE,
+                 f"{what}: STATUS 0x{before:08x} before the commit at cycle {commit_cycle}, the pause from cycle "
+                 f"{first_pause_cycle} should still run, so the case did not run")
+    bench.expect(error_of(after) != ERROR_WINDOW_CHANGE,
+                 f"{what}: STATUS 0x{after:08x} after the commit, ERROR 9 although no element is in window 0")
+    if shrunk:
+        bench.expect((final.state, final.error, final.error_index) == (STATE_PROG_ERROR, ERROR_WINDOW, 2),
+                     f"{what}: run ended {final} at ERROR_INDEX {final.error_index}, expected program error with "
+                     f"ERROR 5 at index 2")
+        bench.expect(responses.count == 2 * steps, f"{what}: {responses.count} BIST responses, expected the "
+                     f"{2 * steps} of element 0 alone")
+    else:
+        bench.expect((final.state, final.error) == (STATE_DONE, 0), f"{what}: run ended {final}, expected done")
+        bench.expect(responses.count == 3 * steps, f"{what}: {responses.count} BIST responses, expected "
+                     f"{3 * steps}")
+    bench.expect(not irq_status & IRQ_FATAL, f"{what}: IRQ FATAL, {final}")
+    await bench.check_log(what)
+    await bench.finish(what)
+
+
+@cocotb.test()
+async def pause_commit_widened(dut):
+    await pause_commit_case(dut, 41, USE_WIDER, shrunk=False)
+
+
+@cocotb.test()
+async def pause_commit_shrunk(dut):
+    await pause_commit_case(dut, 42, USE_SHRUNK, shrunk=True)
+
+
+@cocotb.test()
+async def element_fence_commit_widened(dut):
+    """Window 0 widened once the fenced element in window 1 has started: the run goes on."""
+    what = "widened window 0 committed after an element-to-element fence"
+    bench = await bring_up(dut, 43, stall=0.1)
+    env = bench.env
+    windows = [USE_WINDOW, (1, 0, OTHER_ROWS[0], OTHER_ROWS[1]), NO_WINDOW, NO_WINDOW]
+    cfg = bench.online_config(*USE_ROWS, windows)
+    cfg.ranges[1] = Range(Phys(0, 0, 0, OTHER_ROWS[0], 0), Phys(0, 0, 0, OTHER_ROWS[1], 7))
+    program = [element(0, ops="w0,r0"), element(1, ops="w0,r0"), end()]
+    await env.configure(cfg)
+    await env.load_program(program)
+    await bench.windows(windows)
+    await bench.commit()
+    await bench.wait_quiet()
+    await bench.write(SHARE, SHARE_FAST)
+    bench.attach(cfg, program)
+    background(bench, bursts=40)
+    await start(bench)
+    await bench.until(lambda: any(bench.map.decode(addr).row >= OTHER_ROWS[0]
+                                  for _, _, _, addr in bench.bist_requests), 40_000, "a request of element 1")
+    before = await bench.status()
+    await bench.window(0, *USE_WIDER)
+    await bench.commit()
+    await ClockCycles(dut.clk, 6)
+    after = await bench.status()
+    final = await env.wait_final(RUN_LIMIT)
+    log.info(f"{what}: STATUS 0x{before:08x} before and 0x{after:08x} after the commit, {final}")
+    bench.expect(state_of(before) == STATE_RUNNING, f"{what}: STATUS 0x{before:08x} before the commit, element 1 "
+                 f"should still run, so the case did not run")
+    bench.expect(error_of(after) == 0, f"{what}: STATUS 0x{after:08x} after the commit")
+    bench.expect((final.state, final.error) == (STATE_DONE, 0), f"{what}: run ended {final}, expected done")
     await bench.check_log(what)
     await bench.finish(what)
