@@ -2026,3 +2026,47 @@ async def element_fence_commit_widened(dut):
     bench.expect((final.state, final.error) == (STATE_DONE, 0), f"{what}: run ended {final}, expected done")
     await bench.check_log(what)
     await bench.finish(what)
+
+
+# =============================================================================
+# Offline window commits during a run
+# =============================================================================
+async def offline_commit_case(dut, seed, label, window):
+    """Offline run over window 0's rows, with window 0 changed during it: the run goes on to done."""
+    what = f"offline run with window 0 {label}"
+    bench = await bring_up(dut, seed, stall=0.1)
+    env = bench.env
+    windows = [USE_WINDOW, NO_WINDOW, NO_WINDOW, NO_WINDOW]
+    await setup_online(bench, windows, 100, 115, looped_march(3), mode=MODE_OFFLINE)
+    await start(bench)
+    await bench.wait_state((STATE_RUNNING,))
+    await bench.until(lambda: len(bench.bist_requests) >= 300, 40_000, "BIST requests of the run")
+    await bench.window(0, *window)
+    await bench.commit()
+    await ClockCycles(dut.clk, 6)
+    status = await bench.status()
+    window_status = await bench.read(WINDOW_STATUS)
+    final = await env.wait_final(RUN_LIMIT)
+    irq_status = await bench.read(IRQ_STATUS)
+    log.info(f"{what}: STATUS 0x{status:08x} and WINDOW_STATUS 0x{window_status:03x} after the commit, {final}")
+    bench.expect(state_of(status) == STATE_RUNNING and error_of(status) == 0,
+                 f"{what}: STATUS 0x{status:08x} after the commit, expected running")
+    bench.expect((final.state, final.error) == (STATE_DONE, 0), f"{what}: run ended {final}, expected done")
+    bench.expect(not irq_status & (IRQ_FATAL | IRQ_PROG_ERROR), f"{what}: IRQ_STATUS 0x{irq_status:02x}")
+    await bench.check_log(what)
+    await bench.finish(what)
+
+
+@cocotb.test()
+async def offline_commit_widened(dut):
+    await offline_commit_case(dut, 44, "widened", USE_WIDER)
+
+
+@cocotb.test()
+async def offline_commit_shrunk(dut):
+    await offline_commit_case(dut, 45, "shrunk", USE_SHRUNK)
+
+
+@cocotb.test()
+async def offline_commit_removed(dut):
+    await offline_commit_case(dut, 46, "removed", NO_WINDOW)
