@@ -382,8 +382,8 @@ module ow_seq_chk
     final_before <= !run_state;
   end
 
-  // A write in the last element, hammer or pause taken makes the next
-  // boundary fenced. A hammer of no pairs is not a pass here.
+  // Whether the last element, hammer or pause taken wrote, which fences the
+  // next boundary. A hammer of no pairs is not a pass here.
   logic last_wrote;
   logic pause_after_write;
 
@@ -435,7 +435,8 @@ module ow_seq_chk
   a_window_stop :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       state == RUN_ACTIVE && mode != MODE_OFFLINE && window_commit &&
-      (window_changed & in_use) != '0 && !abort && !fatal |=> state == RUN_STOPPING && error == ERR_WINDOW_CHG && halt)
+      (window_changed & in_use) != '0 && !abort && !fatal |=>
+      state == RUN_STOPPING && error == ERR_WINDOW_CHG && halt)
   else $error("window in use changed without a stop");
 
   a_window_stop_halts :
