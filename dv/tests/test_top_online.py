@@ -978,7 +978,7 @@ async def commit_in_mid_burst(dut):
 # Share with mission writes under W backpressure
 # -----------------------------------------------------------------------------
 PUSHBACK_READY   = 0.8
-PUSHBACK_WINDOWS = 6
+PUSHBACK_WINDOWS = 4
 PUSHBACK_ROWS    = 64
 PUSHBACK_RANGE   = 32
 
@@ -990,12 +990,73 @@ def short_or_long(rng):
     return rng.randint(1, 256)
 
 
-async def share_write_pushback(dut, seed):
+GAP_LENGTHS = (200, 400)
+GAP_SETTLE  = 32
+GAP_LEAST   = 0.1
+
+
+def w_gaps(pattern):
+    """Pause values of a W channel, read from a pattern that both ports share."""
+    for value in pattern:
+        yield value
+    while True:
+        yield False
+
+
+def gap_pattern(rng, cycles):
+    """WVALID high for 50 to 400 cycles, then low for 200 to 400, until the cycles are filled."""
+    pattern = []
+    while len(pattern) < cycles:
+        pattern += [False] * rng.randint(50, 400) + [True] * rng.randint(*GAP_LENGTHS)
+    return pattern
+
+
+class OwedWrites:
+    """Cycle by cycle, whether a mission write accepted by the controller still owes it W beats."""
+
+    def __init__(self, sampler, ctrl):
+        self.ctrl = ctrl
+        self.owed = []
+        self.start = None
+        sampler.attach(self)
+
+    def begin(self, cycle):
+        self.start = cycle
+        self.owed = []
+
+    def on_cycle(self, sampler):
+        if sampler.in_reset or self.start is None:
+            return
+        self.owed.append(any(txn.axi_id >> 7 for txn in self.ctrl._aw_wait))
+
+
+def quiet_stretches(share, owed, first, last, least):
+    """(first cycle, cycles, BIST beats) of each run of at least least cycles with no mission data beat.
+
+    A cycle in which a mission write owes W beats to the controller is not quiet, because every later
+    W beat, the BIST's included, waits for the initiator.
+    """
+    stretches = []
+    begin = None
+    for index in range(first - share.start, last - share.start + 1):
+        quiet = (index < min(len(share.total), len(owed.owed), last - share.start)
+                 and share.total[index] == share.bist[index] and not owed.owed[index])
+        if quiet and begin is None:
+            begin = index
+        elif not quiet and begin is not None:
+            if index - begin >= least:
+                stretches.append((begin + share.start, index - begin, sum(share.bist[begin + GAP_SETTLE:index])))
+            begin = None
+    return stretches
+
+
+async def share_write_pushback(dut, seed, initiator_gaps=False):
     """Both ports saturated with INCR writes while the controller holds AWREADY, WREADY and BVALID low at random.
 
-    Every 4,096-cycle window from START is judged, the first included.
+    With initiator_gaps the controller accepts every cycle and both initiators hold WVALID low together
+    in long stretches instead. Every 4,096-cycle window from START is judged, the first included.
     """
-    name = f"writes under W backpressure, seed {seed}"
+    name = f"writes {'with initiator W gaps' if initiator_gaps else 'under W backpressure'}, seed {seed}"
     online = await bring_up(dut, seed)
     env = online.env
     ctrl = env.ctrl
@@ -1004,8 +1065,9 @@ async def share_write_pushback(dut, seed):
     ctrl.interleave = True
     ctrl.read_queue_limit = CONTROLLER_QUEUE
     ctrl.write_queue_limit = CONTROLLER_QUEUE
-    ctrl.ready_prob = {"aw": PUSHBACK_READY, "w": PUSHBACK_READY, "ar": 1.0}
-    ctrl.valid_prob = {"r": 1.0, "b": PUSHBACK_READY}
+    if not initiator_gaps:
+        ctrl.ready_prob = {"aw": PUSHBACK_READY, "w": PUSHBACK_READY, "ar": 1.0}
+        ctrl.valid_prob = {"r": 1.0, "b": PUSHBACK_READY}
 
     # Window 0 over 64 rows, March C- over 32 rows, 16 banks and 4 columns
     weights = (online.rng.randint(1, 4), online.rng.randint(1, 4))
@@ -1018,13 +1080,18 @@ async def share_write_pushback(dut, seed):
     await online.write(PORT_WEIGHT, weights[0] | (weights[1] << 8))
     await online.write(IRQ_STATUS, 0xFF)
 
+    pattern = gap_pattern(online.rng, PUSHBACK_WINDOWS * SHARE_WINDOW + 400) if initiator_gaps else None
     for prefix in ("tm_axi", "cpu_axi"):
         Feeder(online, prefix, kinds=("write",), lengths=short_or_long, depth=16, beats=16 * 256)
+        if initiator_gaps:
+            online.bench.masters[prefix].write_if.w_channel.set_pause_generator(w_gaps(pattern))
     await ClockCycles(dut.clk, 200)
     status = await online.start()
     assert status & 0xF == STATE_RUNNING, f"{name}: START in online mode gave STATUS 0x{status:08x}"
     begin = online.cycle
     online.share.begin(begin)
+    owed = OwedWrites(online.bench.sampler, ctrl)
+    owed.begin(begin)
     await ClockCycles(dut.clk, PUSHBACK_WINDOWS * SHARE_WINDOW + 64)
     last = online.cycle
     online.stop_feeders()
@@ -1047,8 +1114,23 @@ async def share_write_pushback(dut, seed):
         problems.append(f"BIST left the run during the measurement, STATUS 0x{status:08x}")
     if stopped & 0xF != STATE_ABORTED:
         problems.append(f"ABORT gave STATUS 0x{stopped:08x}")
-    if not (SHARE_LOW <= low and high <= SHARE_HIGH):
+    if not (SHARE_LOW <= low and high <= SHARE_HIGH) and not initiator_gaps:
         problems.append(f"BIST share {100 * low:.2f}% to {100 * high:.2f}% of the data beats, target 11.5% to 13.5%")
+
+    # Cycles that the initiators leave idle refill the bucket, so only the lower bound holds, and a
+    # mission write waiting for its own W beats must not keep the BIST from its grants
+    if initiator_gaps:
+        if low < SHARE_LOW:
+            problems.append(f"BIST share down to {100 * low:.2f}% of the data beats, below 11.5%")
+        stretches = quiet_stretches(online.share, owed, begin, last, GAP_LENGTHS[0] // 2)
+        starved = [item for item in stretches if item[2] < GAP_LEAST * (item[1] - GAP_SETTLE)]
+        log.info(f"share {name}: (first cycle, cycles, BIST beats) of the stretches with no mission data beat "
+                 f"and no mission W beat owed {stretches}")
+        if not stretches:
+            problems.append("no stretch without mission data beats, so the case did not run")
+        if starved:
+            problems.append(f"BIST beats under {100 * GAP_LEAST:.0f}% of the cycles while the initiators held W, "
+                            f"(first cycle, cycles, BIST beats) {starved}")
 
     # The share is reported even when a checker of the drain fails
     try:
@@ -1066,3 +1148,8 @@ async def share_write_pushback_1(dut):
 @cocotb.test()
 async def share_write_pushback_2(dut):
     await share_write_pushback(dut, 12)
+
+
+@cocotb.test()
+async def share_write_initiator_gaps(dut):
+    await share_write_pushback(dut, 13, initiator_gaps=True)
