@@ -208,7 +208,8 @@ class DdrController:
         on_aw, on_w, on_ar, on_r, on_b     lists of callables taking a Beat
         ar_hook                            callables run at each AR accept, after on_ar
         cycle                              clock count since start
-        outstanding_reads(), outstanding_writes(), writes_owing_w(), unpaired(), idle()
+        outstanding_reads(), outstanding_writes(), writes_owing_w(), ids_owing_w(),
+        unpaired(), idle()
         protocol_errors                    AW, W or AR dropped or changed while waiting
 
     The Beat of an R handshake carries the data the block sees (data, user)
@@ -314,6 +315,10 @@ class DdrController:
     def writes_owing_w(self):
         """Accepted AWs still waiting for W beats."""
         return len(self._aw_wait)
+
+    def ids_owing_w(self):
+        """IDs of the accepted AWs still waiting for W beats, oldest first."""
+        return [txn.axi_id for txn in self._aw_wait]
 
     def unpaired(self):
         """True while an AW waits for W beats or a W beat waits for its AW."""

@@ -975,7 +975,7 @@ async def commit_in_mid_burst(dut):
 
 
 # -----------------------------------------------------------------------------
-# Share with mission writes under W backpressure
+# Share beside saturating mission writes
 # -----------------------------------------------------------------------------
 PUSHBACK_READY   = 0.8
 PUSHBACK_WINDOWS = 4
@@ -1027,7 +1027,7 @@ class OwedWrites:
     def on_cycle(self, sampler):
         if sampler.in_reset or self.start is None:
             return
-        self.owed.append(any(txn.axi_id >> 7 for txn in self.ctrl._aw_wait))
+        self.owed.append(any(axi_id >> 7 for axi_id in self.ctrl.ids_owing_w()))
 
 
 def quiet_stretches(share, owed, first, last, least):
