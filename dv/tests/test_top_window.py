@@ -1916,7 +1916,6 @@ class BistResponses:
     def __init__(self, bench):
         self.count = 0
         self.last = None
-        self.bench = bench
         bench.env.ctrl.on_b.append(self._on_b)
         bench.env.ctrl.on_r.append(self._on_r)
 
@@ -1942,29 +1941,31 @@ async def pause_commit_case(dut, seed, new_window, shrunk):
 
     # Element 2 is refused by the shrunk set, so the model runs element 0 alone
     if shrunk:
+        bench.bist.detach()
         bench.attach(cfg, program[:2] + [end()])
+    # Columns 0 to 3 of each row
     steps = (USE_ROWS[1] - USE_ROWS[0] + 1) * 4
     responses = BistResponses(bench)
     background(bench, bursts=40)
     await start(bench)
     await bench.until(lambda: responses.count >= 2 * steps and bench.bist_open() == 0, 40_000,
                       "every response of element 0")
-    first_pause_cycle = responses.last
+    last_response = responses.last
     await ClockCycles(dut.clk, PAUSE_WAIT)
     before = await bench.status()
     await bench.window(0, *new_window)
     await bench.commit()
-    commit_cycle = bench.cycle
+    commit_cycle = env.ctrl.cycle
     await ClockCycles(dut.clk, 6)
     after = await bench.status()
     final = await env.wait_final(RUN_LIMIT)
     irq_status = await bench.read(IRQ_STATUS)
-    log.info(f"{what}: last response of element 0 at cycle {first_pause_cycle}, commit at {commit_cycle}, STATUS "
+    log.info(f"{what}: last response of element 0 at cycle {last_response}, commit at {commit_cycle}, STATUS "
              f"0x{before:08x} before and 0x{after:08x} after it, {final}, ERROR_INDEX {final.error_index}, "
              f"{responses.count} BIST responses")
-    bench.expect(state_of(before) == STATE_RUNNING and commit_cycle < first_pause_cycle + USE_PAUSE,
+    bench.expect(state_of(before) == STATE_RUNNING and commit_cycle < last_response + USE_PAUSE,
                  f"{what}: STATUS 0x{before:08x} before the commit at cycle {commit_cycle}, the pause from cycle "
-                 f"{first_pause_cycle} should still run, so the case did not run")
+                 f"{last_response} should still run, so the case did not run")
     bench.expect(error_of(after) != ERROR_WINDOW_CHANGE,
                  f"{what}: STATUS 0x{after:08x} after the commit, ERROR 9 although no element is in window 0")
     if shrunk:
