@@ -163,7 +163,8 @@ issue holds each one until the previous has returned.
 
 A PAUSE emits nothing. It waits until the engine is drained (section 3.2) and
 then counts its cycles. The next step carries ``fence``. A PAUSE after a pass
-with a write releases the windows in use (section 3.4).
+with a write, or before an element with one, releases the windows in use
+(section 3.4).
 
 3 Run control
 =============
@@ -279,26 +280,33 @@ alone. A pass at a fenced boundary whose ``hits`` leave out a marked window
 waits for ``engine_idle`` before it starts, so the replaced windows are
 released only once every op of the earlier passes has its response. When the
 old mask lies within the new ``hits`` the fence is left to issue and the pass
-starts at once, so a run inside one window keeps its rate. A PAUSE after a
-pass with a write is a fenced boundary as well, and the mask is cleared in
-the first cycle of its wait with ``engine_idle`` high. The mask is cleared at
-START and in every state other than ACTIVE, STOPPING and ABORTING, which is
-the end of the run and the end of an abort.
+starts at once, so a run inside one window keeps its rate. A PAUSE is a fenced
+boundary as well when the last pass that emitted steps had a write or the
+descriptor waiting on the pass channel is an element with a write. The mask is
+then cleared in the first cycle of the wait or count with ``engine_idle`` high
+and, for the second case, the descriptor valid. The fetch side loads the
+PAUSE's successor as soon as the PAUSE is taken. It passes over LOOP
+instructions in two cycles each and unwinds one loop level per cycle, so the
+descriptor is valid at the latest 14 cycles after the PAUSE is taken (four
+loops left and four entered), which is within the first 13 cycles of its
+count. Of two PAUSE instructions in a row only the second sees the element, so
+a read-only pass before them keeps its windows through the first. The mask is
+cleared at START and in every state other than ACTIVE, STOPPING and ABORTING,
+which is the end of the run and the end of an abort.
 
-The mask is driven to the share unit as ``run.windows_busy``, which tells
-it which old window versions are still needed. It is a register that follows
-the mask from the cycle after each start while the state is ACTIVE, STOPPING
-or ABORTING. When the run leaves these states the emit side clears its own
-mask, but ``run.windows_busy`` keeps its value until ``engine_idle`` is high
-and is cleared in the next cycle. A run that ends in DONE, ABORTED or
-PROG_ERROR is drained already, so the bits fall one cycle after the end. In
-FATAL, ops and IDs can remain, and the bits stay until they are gone or a
-reset clears them. A bit therefore falls only in the cycle after
-``engine_idle`` was high, at a fenced start that leaves the window, in the
-wait of a PAUSE after a write or after the run, so every op in the
-sequencer, the address map, issue and the share unit's BIST stage, and every
-response still owed, belongs to a window in the mask. The window-change stop
-below uses the combinational mask, not this register.
+The mask is driven to the share unit as ``run.windows_busy``, which tells it
+which old window versions are still needed. It is a register that follows the
+mask from the cycle after each start while the state is ACTIVE, STOPPING or
+ABORTING. When the run leaves these states the emit side clears its own mask,
+but ``run.windows_busy`` keeps its value until ``engine_idle`` is high and is
+cleared in the next cycle. A run that ends in DONE, ABORTED or PROG_ERROR is
+drained already, so the bits fall one cycle after the end. In FATAL, ops and
+IDs can remain, and the bits stay until they are gone or a reset clears them.
+A bit therefore falls only in the cycle after ``engine_idle`` was high, at a
+fenced start that leaves the window, in a fenced PAUSE or after the run, so
+every op in the sequencer, the address map, issue and the share unit's BIST
+stage, and every response still owed, belongs to a window in the mask. The
+window-change stop below uses the combinational mask, not this register.
 
 In ACTIVE a ``cfg.window_commit`` pulse whose ``cfg.window_changed`` meets
 the mask stops the run (section 3.1). The mask used here includes the
@@ -414,6 +422,17 @@ window_use_read_only_boundary  a hammer, and an element after a PAUSE, that
                                follow a read-only element in another window
                                keep that window in use, ERROR 9 at the later
                                pass
+window_use_pause_before_write  a PAUSE after a read-only element and before a
+                               writing one clears the mask and
+                               ``windows_busy``, so a commit that widens the
+                               window runs on and one that shrinks it gives
+                               ERROR 5 at the writing element, ERROR 9 in the
+                               first of two PAUSE instructions
+window_use_pause_after_loops   behind four loops left at a PAUSE and four
+                               entered after it, the writing element is
+                               reached and the mask cleared within the first
+                               16 counted cycles (the count start is taken
+                               from the next step, one cycle early)
 =============================  =================================================
 
 The step comparison covers the ops up to ``op_count``. The specification
@@ -423,11 +442,10 @@ not by the model comparison.
 
 The bound of drain_follows_issue comes from section 3.2 and not from the
 specification, which gives no drain latency. The same-cycle rule of
-window_change_same_cycle, the recheck of window_recheck_before_start, the
-release of windows in use at a drained fenced start or in the wait of a
-PAUSE, and the timing of ``windows_busy`` are rules of this design. The
-expected masks of the windows_busy tests are computed in the test from the
-windows and ranges.
+window_change_same_cycle, the recheck of window_recheck_before_start and
+the timing of ``windows_busy`` are rules of this design. The expected masks
+of the windows_busy tests are computed in the test from the windows and
+ranges.
 The ow_addr tests in ``dv/tests/test_addr.py`` include idle_flag, which
 compares ``addr_idle`` with a count of the steps held under backpressure.
 
@@ -469,8 +487,9 @@ a_window_stop        a commit that changes a window in use in ACTIVE,
                      online or diagnostic, leads to STOPPING with ERROR 9
                      and ``halt``
 a_window_stop_halts  ``halt`` throughout STOPPING after a window change
-a_pause_released     no window in use once a PAUSE after a write has the
-                     engine empty
+a_pause_released     no window in use once a PAUSE after a write, or with
+                     a writing element waiting behind it, has the engine
+                     empty
 a_in_use_released    no window in use after the run
 a_in_use_marked      a started pass marks its ``hits``
 a_busy_step          online and diagnostic, the ``hits`` of the pass of a

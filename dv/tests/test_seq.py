@@ -1479,3 +1479,106 @@ async def window_use_read_only_boundary(dut):
             label, int(dut.error_index.value))
         expected = wm.run_program(program, cfg).steps
         compare_steps(bench.steps, expected[:len(bench.steps)], label)
+
+
+# ============================================================================
+# Window use across a pause before a write
+# ============================================================================
+@cocotb.test()
+async def window_use_pause_before_write(dut):
+    """A pause between a read-only element and a writing one is a fenced
+    pass boundary because the element after it writes, so the window of the
+    read-only element is no longer in use or busy once the pause has its
+    responses and the writing element waits behind it. A commit that widens
+    the window lets the run end in DONE, and one that shrinks it past the
+    writing element gives ERROR 5 at that element. Of two pauses in a row
+    only the one that the writing element waits behind is fenced, so the
+    same commit in the first one stops the run with ERROR 9 there."""
+    bench = await bench_up(dut, 123, ready_chance=1.0)
+    windows = [(1, 0, 0, 107)] + [NO_WINDOW] * 3
+    widened = [(1, 0, 0, 200)] + [NO_WINDOW] * 3
+    shrunk = [(1, 0, 0, 103)] + [NO_WINDOW] * 3
+    ranges = [span(col=(0, 0), row=(100, 107))]
+    cases = [
+        ("widened", widened, [PAUSE_CYCLES], None),
+        ("shrunk", shrunk, [PAUSE_CYCLES], None),
+        ("second pause", widened, [PAUSE_COUNTED // 2, PAUSE_CYCLES], None),
+        ("first pause", widened, [PAUSE_CYCLES, PAUSE_COUNTED // 2], 1),
+    ]
+    for label, new_set, pauses, stop_index in cases:
+        bench.steps = []
+        bench.events = []
+        await FallingEdge(dut.clk)
+        dut.windows.value = pack_windows(windows)
+        cfg = small_config(ranges, wm.MODE_ONLINE, windows)
+        program = ([wm.element(0, [(0, 0)])] + [wm.pause(cycles) for cycles in pauses]
+                   + [wm.element(0, [(1, 0)]), wm.end()])
+        last = len(program) - 2
+        await bench.load(program, cfg)
+        await bench.pulse("cmd_start")
+        while len(bench.steps) < 8:
+            await FallingEdge(dut.clk)
+        await wait_engine_idle(bench)
+        for _ in range(PAUSE_COUNTED):
+            await FallingEdge(dut.clk)
+        assert len(bench.steps) == 8, "%s: step during the pause" % label
+        in_use = 0b0001 if stop_index is not None else 0
+        assert int(dut.in_use.value) == in_use, "%s: in use %x during the pause" % (
+            label, int(dut.in_use.value))
+        assert int(dut.windows_busy.value) == in_use, "%s: busy %x during the pause" % (
+            label, int(dut.windows_busy.value))
+
+        await commit(bench, new_set, 0b0001, 0b0001)
+        state = await bench.wait_final(limit=2 * PAUSE_CYCLES)
+        if stop_index is not None:
+            assert state == ST_PROG_ERROR, "%s: state %d" % (label, state)
+            assert int(dut.error.value) == ERR_WINDOW_CHANGE, "%s: error %d" % (
+                label, int(dut.error.value))
+            assert int(dut.error_index.value) == stop_index, "%s: index %d" % (
+                label, int(dut.error_index.value))
+            compare_steps(bench.steps, wm.run_program(program, cfg).steps[:8], label)
+        elif new_set is shrunk:
+            first = wm.run_program([program[0], wm.end()], cfg).steps
+            bench.check_outcome(state, wm.Outcome(first, ERR_WINDOW, last), label)
+        else:
+            after = small_config(ranges, wm.MODE_ONLINE, new_set)
+            bench.check_outcome(state, wm.run_program(program, after), label)
+
+
+# The first step after a pause is presented two cycles after the last
+# counted cycle (the take in IDLE and the step register). One cycle more is
+# allowed here, so the count start found from that step is never late.
+PAUSE_TO_STEP = 3
+PAUSE_REACH = 16
+
+
+@cocotb.test()
+async def window_use_pause_after_loops(dut):
+    """The writing element that fences a pause is reached, and the window of
+    the read-only element before the pause released, within the first 16
+    cycles that the pause counts, also behind four loops left at the pause
+    and four entered after it. A single-step element before the pause
+    leaves the fetch as far behind as it can be."""
+    bench = await bench_up(dut, 124, ready_chance=1.0)
+    windows = [(1, 0, 0, 107)] + [NO_WINDOW] * 3
+    ranges = [span(col=(0, 0), row=(100, 107)), span(col=(0, 0), row=(100, 100))]
+    cycles = 400
+    program = ([wm.loop(4, 1)] * 4 + [wm.element(1, [(0, 0)])] + [wm.loop(9, 1)] * 4
+               + [wm.pause(cycles)] + [wm.loop(14, 1)] * 4 + [wm.element(0, [(1, 0)]), wm.end()])
+    cfg = small_config(ranges, wm.MODE_ONLINE, windows)
+    await bench.load(program, cfg)
+    await bench.pulse("cmd_start")
+    state = await bench.wait_final()
+    bench.check_outcome(state, wm.run_program(program, cfg), "loops")
+
+    before, after = bench.step_cycles[0], bench.step_cycles[1]
+    busy = {cycle: bench.trace[cycle - 1]["busy"] for cycle in range(before + 1, after)}
+    assert busy[before + 1] == 0b0001, "window 0 not busy after the read-only step"
+    released = min((cycle for cycle, value in busy.items() if value == 0), default=None)
+    assert released is not None, "window 0 busy through the pause"
+    count_start = after - cycles - PAUSE_TO_STEP
+    dut._log.info("read step at cycle %d, busy low from %d, count from %d at the latest, next step %d" % (
+        before, released, count_start, after))
+    # windows_busy follows the mask one cycle later
+    assert released - 1 < count_start + PAUSE_REACH, \
+        "mask cleared in cycle %d of the count" % (released - count_start)

@@ -386,6 +386,8 @@ module ow_seq_chk
   // next boundary. A hammer of no pairs is not a pass here.
   logic last_wrote;
   logic pause_after_write;
+  logic pause_last;
+  logic pause_before_write;
 
   always_ff @(posedge clk) begin
     if (!rst_n || run_start) begin
@@ -402,6 +404,19 @@ module ow_seq_chk
       pause_after_write <= pass.kind == PASS_PAUSE && last_wrote;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      pause_last <= 1'b0;
+    end else if (pass_valid && pass_ready) begin
+      pause_last <= pass.kind == PASS_PAUSE;
+    end
+  end
+
+  // A writing element that waits behind a pause fences it. Once the pause is
+  // over the element only waits for a drain or its announcement.
+  assign pause_before_write = pause_last && pass_valid && pass.kind == PASS_ELEMENT &&
+      pass_writes && !drain_busy && !(window_commit && window_new != '0);
 
   a_no_start_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
@@ -446,9 +461,9 @@ module ow_seq_chk
 
   a_pause_released :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      pause_after_write && state == RUN_ACTIVE && engine_idle && !(pass_valid && pass_ready)
-      |=> in_use_held == '0)
-  else $error("window still in use in a pause after a write");
+      (pause_after_write || pause_before_write) && state == RUN_ACTIVE && engine_idle &&
+      !(pass_valid && pass_ready) |=> in_use_held == '0)
+  else $error("window still in use in a fenced pause");
 
   a_in_use_released :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)

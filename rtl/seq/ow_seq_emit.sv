@@ -371,15 +371,21 @@ module ow_seq_emit
   // A started element or hammer marks the windows that hold its range. A
   // fenced start replaces the mask, because it either waited for the engine
   // to drain or the old mask lies within its own.
-  // A pause after a writing pass is a fenced boundary too. It clears the
-  // mask only once the engine is empty, because windows_busy follows the
-  // mask and must cover every op still owed a response.
+  // A pause is a fenced boundary too when the pass before it wrote or the
+  // element waiting behind it on the pass channel writes. It clears the mask
+  // only once the engine is empty, because windows_busy follows the mask and
+  // must cover every op still owed a response. The next pass can arrive
+  // during the count, after a loop or unwind in the fetch.
   logic [PROG_IDX_W-1:0] running_q;
   logic                  mark;
+  logic                  in_pause;
+  logic                  next_writes;
   logic                  pause_release;
 
   assign mark = load_element || load_hammer;
-  assign pause_release = enable && state == EMIT_PAUSE_WAIT && prev_write && engine_idle;
+  assign in_pause = state == EMIT_PAUSE_WAIT || state == EMIT_PAUSE_COUNT;
+  assign next_writes = pass_valid && pass.kind == PASS_ELEMENT && element_writes;
+  assign pause_release = enable && in_pause && engine_idle && (prev_write || next_writes);
 
   always_ff @(posedge clk) begin
     if (!rst_n || launch || release_windows) begin
