@@ -1930,26 +1930,32 @@ class BistResponses:
             self.last = beat.cycle
 
 
-async def pause_commit_case(dut, seed, new_window, shrunk):
-    """Element "w0,r0" in window 0, PAUSE, element "r0" over the same rows, and window 0 changed in the pause."""
-    what = f"{'shrunk' if shrunk else 'widened'} window 0 committed in a pause after a write"
+async def pause_commit_case(dut, seed, new_window, shrunk, before_ops=("w0,r0",), after_ops="r0"):
+    """Elements before_ops in window 0, PAUSE, element after_ops over the same rows, and window 0 changed in the
+    pause. The last element before the pause or the one after it writes, so the pause is a fenced boundary."""
+    where = "after" if "w" in before_ops[-1] else "before"
+    what = f"{'shrunk' if shrunk else 'widened'} window 0 committed in a pause {where} a write"
     bench = await bring_up(dut, seed, stall=0.1)
     env = bench.env
     windows = [USE_WINDOW, NO_WINDOW, NO_WINDOW, NO_WINDOW]
-    program = [element(0, ops="w0,r0"), pause(USE_PAUSE), element(0, ops="r0"), end()]
+    after_index = len(before_ops) + 1
+    program = [element(0, ops=ops) for ops in before_ops]
+    program += [pause(USE_PAUSE), element(0, ops=after_ops), end()]
     cfg = await setup_online(bench, windows, *USE_ROWS, program)
 
-    # Element 2 is refused by the shrunk set, so the model runs element 0 alone
+    # The element after the pause is refused by the shrunk set, so the model runs up to the pause
     if shrunk:
         bench.bist.detach()
-        bench.attach(cfg, program[:2] + [end()])
+        bench.attach(cfg, program[:after_index] + [end()])
     # Columns 0 to 3 of each row
     steps = (USE_ROWS[1] - USE_ROWS[0] + 1) * 4
+    first_count = steps * sum(len(ops.split(",")) for ops in before_ops)
+    second_count = steps * len(after_ops.split(","))
     responses = BistResponses(bench)
     background(bench, bursts=40)
     await start(bench)
-    await bench.until(lambda: responses.count >= 2 * steps and bench.bist_open() == 0, 40_000,
-                      "every response of element 0")
+    await bench.until(lambda: responses.count >= first_count and bench.bist_open() == 0, 40_000,
+                      "every response before the pause")
     last_response = responses.last
     await ClockCycles(dut.clk, PAUSE_WAIT)
     before = await bench.status()
@@ -1969,15 +1975,16 @@ async def pause_commit_case(dut, seed, new_window, shrunk):
     bench.expect(error_of(after) != ERROR_WINDOW_CHANGE,
                  f"{what}: STATUS 0x{after:08x} after the commit, ERROR 9 although no element is in window 0")
     if shrunk:
-        bench.expect((final.state, final.error, final.error_index) == (STATE_PROG_ERROR, ERROR_WINDOW, 2),
+        expected = (STATE_PROG_ERROR, ERROR_WINDOW, after_index)
+        bench.expect((final.state, final.error, final.error_index) == expected,
                      f"{what}: run ended {final} at ERROR_INDEX {final.error_index}, expected program error with "
-                     f"ERROR 5 at index 2")
-        bench.expect(responses.count == 2 * steps, f"{what}: {responses.count} BIST responses, expected the "
-                     f"{2 * steps} of element 0 alone")
+                     f"ERROR 5 at index {after_index}")
+        bench.expect(responses.count == first_count, f"{what}: {responses.count} BIST responses, expected the "
+                     f"{first_count} before the pause alone")
     else:
         bench.expect((final.state, final.error) == (STATE_DONE, 0), f"{what}: run ended {final}, expected done")
-        bench.expect(responses.count == 3 * steps, f"{what}: {responses.count} BIST responses, expected "
-                     f"{3 * steps}")
+        bench.expect(responses.count == first_count + second_count, f"{what}: {responses.count} BIST responses, "
+                     f"expected {first_count + second_count}")
     bench.expect(not irq_status & IRQ_FATAL, f"{what}: IRQ FATAL, {final}")
     await bench.check_log(what)
     await bench.finish(what)
@@ -1991,6 +1998,16 @@ async def pause_commit_widened(dut):
 @cocotb.test()
 async def pause_commit_shrunk(dut):
     await pause_commit_case(dut, 42, USE_SHRUNK, shrunk=True)
+
+
+@cocotb.test()
+async def pause_before_write_widened(dut):
+    await pause_commit_case(dut, 44, USE_WIDER, shrunk=False, before_ops=("w0", "r0"), after_ops="w1")
+
+
+@cocotb.test()
+async def pause_before_write_shrunk(dut):
+    await pause_commit_case(dut, 45, USE_SHRUNK, shrunk=True, before_ops=("w0", "r0"), after_ops="w1")
 
 
 @cocotb.test()
