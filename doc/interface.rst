@@ -552,7 +552,14 @@ same clock edge as the new set.
    WINDOW_STATUS[7:4] shows the held windows.
 3. **Window change.** A window is in use from the start of an element or
    hammer whose range lies in it until the next fenced pass boundary, ABORT
-   or the end of the run. If a window in use changes while STATE is running
+   or the end of the run. A fenced boundary ends the use of a window that
+   the next element or hammer does not use when that pass starts, and not
+   before every earlier op has its response. A PAUSE after a pass with a
+   write, or whose next instruction other than LOOP is an ELEMENT with a
+   write, ends it earlier, in the first cycle of the PAUSE in which every
+   earlier op has its response (and, where only that ELEMENT fences the
+   PAUSE, the ELEMENT has been reached, which is within the first 16 cycles
+   that the PAUSE counts). If a window in use changes while STATE is running
    or waiting in online or diagnostic mode (not while it is stopping or
    aborting), the run stops as after a program error (section 6.5) with
    ERROR 9 WINDOW_CHANGE and ERROR_INDEX the running instruction. Its ops

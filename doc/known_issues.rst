@@ -37,7 +37,7 @@ check     Bounded proofs                      The wait bound and response routin
 weakness  Hold buffers of ow_share            ``make pnr UNIT=ow_share`` meets hold with 22,403 hold cells, 14.1% of its cell area, from the platform's hold buffers, and hold repair after the clock tree stops at its cap on added cells. With the ports timed from the ideal clock edge the same flow left 23,638 (14.9%). Of about 400 sampled hold cells, 100 sat on paths from input ports (139 with the ideal edge) and the rest on paths between registers. The port clock takes the earliest clock pin of the seven units (64.5 ps at BC), while the registers of ow_share sit 147 ps to 303 ps down its tree, and hold at WC launches inputs with the BC value. Built from BUFx2 the unit held 31,443 hold cells (19.0%).
 weakness  Window model cut down               To finish within five minutes the window model lets each commit change one window only while no set is pending, runs single-fragment mission reads with one outstanding, and checks op ownership through the busy mask instead of per op. Burst merging and the last-beat flag are no longer covered by any protocol model, only by the tests and the per-ID order proof.
 target    Layout of ow_issue                  ``make pnr UNIT=ow_issue`` leaves 295 router DRC violations (metal spacing, end-of-line, corner spacing and 76 shorts to VDD and VSS, on M4) along the pin edge of the read tracker macro, whose signal pins on M4 end 24 nm from its own M4 power stripes. Extraction refuses the shorted layout, so the timing report and the equivalence check are not reached and ``make pnr`` fails. Rows kept 5 um from the macro left 293. Earlier runs left 317 and 314 at the left edge of the core with the core filled to 45% and 35%. Under port clocks of 150 ps and 300 ps and of 103.2 ps and 184.3 ps the unit routed with no violation, met setup and hold at both corners and was proved equal to its RTL. Placing the macro by hand, as for ow_fmap, was not tried.
-weakness  End of window use at a boundary     The interface specification does not say in which cycle a fenced pass boundary ends the use of a window. The sequencer ends it when the pass after the boundary may go on, which is once every earlier op has its response: at the start of the next element or hammer, or in the wait of a PAUSE. A commit that changes the window while that pass still waits for responses stops the run with ERROR 9 at the pass before it or at the PAUSE.
+weakness  Window use through two pauses       The sequencer looks one instruction past a PAUSE. Where two PAUSE instructions lie between a read-only pass and an ELEMENT with a write, the windows of the read-only pass stay in use through the first PAUSE, so a commit that changes one of them there stops the run with ERROR 9, although the ELEMENT fences the boundary (interface specification, section 10.1). Section 7.5 of the interface specification states this, and seq_window_use_pause_before_write checks it.
 weakness  Port clock                          The port clock of ``syn/ow_top.sdc`` takes the earliest clock pin latency of the seven units, measured under the previous port clock, but the trees of the small units follow the port clock (ow_seq at WC: 205.9, 128.8 and 87.7 ps under 300, 184.3 and 120.3 ps), so the value does not settle. Under 64.5 ps and 120.3 ps the trees of ow_addr and ow_seq reach clock pins up to 3.9 ps and 16.5 ps earlier at BC (6.5 ps and 32.6 ps at WC), so ``make pnr`` fails on both. The timer keeps one constraint set for both corners, so input hold at WC, input setup at BC, output setup at WC and output hold at BC take the other corner's value, which is pessimistic.
 ========  ==================================  ==================================================
 
