@@ -18,7 +18,8 @@ is a line of the test lists run by ``make test``, and a model is run by
 plan, and cases 22 to 36 from a review of its specification before the RTL
 was written, in part by the window model. Cases 37 to 42 come from a review of the plan
 for BIST grants in consecutive cycles and per-window hold release, before its
-RTL, and from the window model with two windows.
+RTL, and from the window model with two windows. Case 43 comes from a later
+review of the plan.
 
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 No.   Failing case                                                Severity     Fix                                                         Covered by
@@ -144,6 +145,11 @@ No.   Failing case                                                Severity     F
 42    Stored window hits of staged requests went stale on the     high         The hits are remapped on the activation edge: the hit of a  share_win_stage_commit_remap, model ow_window
       activation edge.                                                         changed window moves to its held slot, and changed and new
                                                                                windows lose theirs.
+43    Online, "r0" over window 0, PAUSE 4000, then "w0" over the  medium       A PAUSE whose next element writes is fenced as well. The    seq_window_use_pause_before_write,
+      same rows. A commit that widened window 0 during the pause               sequencer clears the windows in use in the PAUSE once the   top_window_pause_write_widened,
+      stopped the run with ERROR 9 at the PAUSE, because only a                engine is empty and that element waits on its pass          top_window_pause_write_shrunk
+      PAUSE after a writing pass ended the use of its windows.                 channel. The interface specification, section 7.5, gives
+                                                                               the cycle.
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 
 2 Training block findings
