@@ -137,9 +137,9 @@ pass has been taken, so one idle cycle separates two passes when the fetch
 side is ahead. A program of one-address elements runs at one step every two
 cycles. An element or hammer descriptor is not taken while ``run.drain_busy``
 is high, nor in the cycle of a pulse that announces a new window, because the
-share unit shows that drain only from the next cycle. A fenced one (section
-2.5) whose mask leaves out a window marked by an earlier pass is not taken
-until ``engine_idle`` is high (section 3.4).
+share unit shows that drain only from the next cycle. One at a fenced
+boundary whose mask leaves out a window marked by an earlier pass is not
+taken until ``engine_idle`` is high (section 3.4).
 
 2.5 Fences
 ----------
@@ -162,7 +162,9 @@ one read op, background 7 (not compared), column 0 and ``fence`` set, so
 issue holds each one until the previous has returned.
 
 A PAUSE emits nothing. It waits until the engine is drained (section 3.2) and
-then counts its cycles. The next step carries ``fence``.
+then counts its cycles. The next step carries ``fence``. A PAUSE after a pass
+with a write, or before an element with one, releases the windows in use
+(section 3.4).
 
 3 Run control
 =============
@@ -270,29 +272,41 @@ persistency. Issue takes and drops it while ``halt`` is high.
 ------------------
 
 The emit side keeps a mask of the windows in use. When an element or hammer
-starts, its ``hits`` are added to the mask, or replace it when the pass is
-fenced. A fenced pass whose ``hits`` leave out a marked window waits for
-``engine_idle`` before it starts, so the replaced windows are released only
-once every op of the earlier passes has its response. When the old mask lies
-within the new ``hits`` the fence is left to issue and the pass starts at
-once, so a run inside one window keeps its rate. The mask is cleared at
-START and in every state other than ACTIVE, STOPPING and ABORTING, which is
-the end of the run and the end of an abort.
+starts, its ``hits`` are added to the mask, or replace it at a fenced
+boundary. A boundary is fenced when the starting element has a write or the
+last pass that emitted steps had one. The fence of hammer steps and the fence
+after a PAUSE (section 2.5) keep the order of ops only and leave the mask
+alone. A pass at a fenced boundary whose ``hits`` leave out a marked window
+waits for ``engine_idle`` before it starts, so the replaced windows are
+released only once every op of the earlier passes has its response. When the
+old mask lies within the new ``hits`` the fence is left to issue and the pass
+starts at once, so a run inside one window keeps its rate. A PAUSE is a fenced
+boundary as well when the last pass that emitted steps had a write or the
+descriptor waiting on the pass channel is an element with a write. The mask is
+then cleared in the first cycle of the wait or count with ``engine_idle`` high
+and, for the second case, the descriptor valid. The fetch side loads the
+PAUSE's successor as soon as the PAUSE is taken. It passes over LOOP
+instructions in two cycles each and unwinds one loop level per cycle, so the
+descriptor is valid at the latest 14 cycles after the PAUSE is taken (four
+loops left and four entered), which is within the first 13 cycles of its
+count. Of two PAUSE instructions in a row only the second sees the element, so
+a read-only pass before them keeps its windows through the first. The mask is
+cleared at START and in every state other than ACTIVE, STOPPING and ABORTING,
+which is the end of the run and the end of an abort.
 
-The mask is driven to the share unit as ``run.windows_busy``, which tells
-it which old window versions are still needed. It is a register that follows
-the mask from the cycle after each start while the state is ACTIVE, STOPPING
-or ABORTING. When the run leaves these states the emit side clears its own
-mask, but ``run.windows_busy`` keeps its value until ``engine_idle`` is high
-and is cleared in the next cycle. A run that ends in DONE, ABORTED or
-PROG_ERROR is drained already, so the bits fall one cycle after the end. In
-FATAL, ops and IDs can remain, and the bits stay until they are gone or a
-reset clears them. A bit therefore falls only in the cycle after
-``engine_idle`` was high, either at a fenced start that leaves the window or
-after the run, so every op in the sequencer, the address map, issue and the
-share unit's BIST stage, and every response still owed, belongs to a window
-in the mask. The window-change stop below uses the combinational mask, not
-this register.
+The mask is driven to the share unit as ``run.windows_busy``, which tells it
+which old window versions are still needed. It is a register that follows the
+mask from the cycle after each start while the state is ACTIVE, STOPPING or
+ABORTING. When the run leaves these states the emit side clears its own mask,
+but ``run.windows_busy`` keeps its value until ``engine_idle`` is high and is
+cleared in the next cycle. A run that ends in DONE, ABORTED or PROG_ERROR is
+drained already, so the bits fall one cycle after the end. In FATAL, ops and
+IDs can remain, and the bits stay until they are gone or a reset clears them.
+A bit therefore falls only in the cycle after ``engine_idle`` was high, at a
+fenced start that leaves the window, in a fenced PAUSE or after the run, so
+every op in the sequencer, the address map, issue and the share unit's BIST
+stage, and every response still owed, belongs to a window in the mask. The
+window-change stop below uses the combinational mask, not this register.
 
 In ACTIVE a ``cfg.window_commit`` pulse whose ``cfg.window_changed`` meets
 the mask stops the run (section 3.1). The mask used here includes the
@@ -397,6 +411,28 @@ windows_busy_kept_to_idle      ``windows_busy`` kept after ABORT, a
                                window-change stop and a fatal error until the
                                engine is empty, cleared by a reset in FATAL
                                and in mid-element
+window_use_ends_at_pause       a PAUSE after a write clears the mask and
+                               ``windows_busy``, so a later commit that widens
+                               the window runs on and one that shrinks it
+                               gives ERROR 5 at the next element, ERROR 9 in
+                               a second PAUSE after a read-only element
+offline_window_change          a commit that changes the window of the running
+                               element in offline mode leaves the run going
+window_use_read_only_boundary  a hammer, and an element after a PAUSE, that
+                               follow a read-only element in another window
+                               keep that window in use, ERROR 9 at the later
+                               pass
+window_use_pause_before_write  a PAUSE after a read-only element and before a
+                               writing one clears the mask and
+                               ``windows_busy``, so a commit that widens the
+                               window runs on and one that shrinks it gives
+                               ERROR 5 at the writing element, ERROR 9 in the
+                               first of two PAUSE instructions
+window_use_pause_after_loops   behind four loops left at a PAUSE and four
+                               entered after it, the writing element is
+                               reached and the mask cleared within the first
+                               16 counted cycles (the count start is taken
+                               from the next step, one cycle early)
 =============================  =================================================
 
 The step comparison covers the ops up to ``op_count``. The specification
@@ -406,10 +442,10 @@ not by the model comparison.
 
 The bound of drain_follows_issue comes from section 3.2 and not from the
 specification, which gives no drain latency. The same-cycle rule of
-window_change_same_cycle, the recheck of window_recheck_before_start, the
-release of windows in use at a drained fenced start and the timing of
-``windows_busy`` are rules of this design. The expected masks of the
-windows_busy tests are computed in the test from the windows and ranges.
+window_change_same_cycle, the recheck of window_recheck_before_start and
+the timing of ``windows_busy`` are rules of this design. The expected masks
+of the windows_busy tests are computed in the test from the windows and
+ranges.
 The ow_addr tests in ``dv/tests/test_addr.py`` include idle_flag, which
 compares ``addr_idle`` with a count of the steps held under backpressure.
 
@@ -447,9 +483,13 @@ a_fenced_drained     a fenced start that releases windows only with
 a_engine_idle        ``engine_idle`` only with every stage empty
 a_wait_drain         no move to ACTIVE from WAIT_DRAIN during a drain
 a_end_drained        DONE, ABORTED and PROG_ERROR entered only when drained
-a_window_stop        a commit that changes a window in use in ACTIVE leads
-                     to STOPPING with ERROR 9 and ``halt``
+a_window_stop        a commit that changes a window in use in ACTIVE,
+                     online or diagnostic, leads to STOPPING with ERROR 9
+                     and ``halt``
 a_window_stop_halts  ``halt`` throughout STOPPING after a window change
+a_pause_released     no window in use once a PAUSE after a write, or with
+                     a writing element waiting behind it, has the engine
+                     empty
 a_in_use_released    no window in use after the run
 a_in_use_marked      a started pass marks its ``hits``
 a_busy_step          online and diagnostic, the ``hits`` of the pass of a

@@ -382,6 +382,42 @@ module ow_seq_chk
     final_before <= !run_state;
   end
 
+  // Whether the last element, hammer or pause taken wrote, which fences the
+  // next boundary. A hammer of no pairs is not a pass here.
+  logic last_wrote;
+  logic pause_after_write;
+  logic pause_last;
+  logic pause_before_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      last_wrote <= 1'b0;
+    end else if (pass_mark || (pass_valid && pass_ready && pass.kind == PASS_PAUSE)) begin
+      last_wrote <= pass.kind == PASS_ELEMENT && pass_writes;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      pause_after_write <= 1'b0;
+    end else if (pass_valid && pass_ready) begin
+      pause_after_write <= pass.kind == PASS_PAUSE && last_wrote;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      pause_last <= 1'b0;
+    end else if (pass_valid && pass_ready) begin
+      pause_last <= pass.kind == PASS_PAUSE;
+    end
+  end
+
+  // A writing element that waits behind a pause fences it. Once the pause is
+  // over the element only waits for a drain or its announcement.
+  assign pause_before_write = pause_last && pass_valid && pass.kind == PASS_ELEMENT &&
+      pass_writes && !drain_busy && !(window_commit && window_new != '0);
+
   a_no_start_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       pass_start |-> !drain_busy && !(window_commit && window_new != '0))
@@ -389,7 +425,7 @@ module ow_seq_chk
 
   a_fenced_drained :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      pass_start && (pass.kind == PASS_HAMMER || (pass.kind == PASS_ELEMENT && pass_writes)) &&
+      pass_start && ((pass.kind == PASS_ELEMENT && pass_writes) || last_wrote) &&
       (in_use_held & ~pass.hits) != '0 |-> engine_idle)
   else $error("fenced pass started before the engine drained");
 
@@ -413,14 +449,21 @@ module ow_seq_chk
 
   a_window_stop :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      state == RUN_ACTIVE && window_commit && (window_changed & in_use) != '0 &&
-      !abort && !fatal |=> state == RUN_STOPPING && error == ERR_WINDOW_CHG && halt)
+      state == RUN_ACTIVE && mode != MODE_OFFLINE && window_commit &&
+      (window_changed & in_use) != '0 && !abort && !fatal |=>
+      state == RUN_STOPPING && error == ERR_WINDOW_CHG && halt)
   else $error("window in use changed without a stop");
 
   a_window_stop_halts :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
       state == RUN_STOPPING && error == ERR_WINDOW_CHG |-> halt)
   else $error("window change stop without halt");
+
+  a_pause_released :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      (pause_after_write || pause_before_write) && state == RUN_ACTIVE && engine_idle &&
+      !(pass_valid && pass_ready) |=> in_use_held == '0)
+  else $error("window still in use in a fenced pause");
 
   a_in_use_released :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)

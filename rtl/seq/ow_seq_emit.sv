@@ -104,8 +104,11 @@ module ow_seq_emit
   // that leaves windows of earlier passes also waits until the engine is
   // drained, because that is the boundary that releases them. Without such
   // windows the fence is left to issue, so a run in one window keeps its rate.
+  // Only a write in the pass or in the last pass with steps makes the
+  // boundary fenced here. The fence of hammer steps and the fence after a
+  // pause keep the order of ops but release no window.
   assign pass_starts = pass.kind == PASS_ELEMENT || pass.kind == PASS_HAMMER;
-  assign pass_fenced = pass.kind == PASS_HAMMER || element_writes || prev_write || force_fence;
+  assign pass_fenced = (pass.kind == PASS_ELEMENT && element_writes) || prev_write;
   assign pass_releases = (in_use_q & ~pass.hits) != '0;
   assign start_blocked = pass_starts &&
                          (drain_busy || announce_new ||
@@ -368,10 +371,21 @@ module ow_seq_emit
   // A started element or hammer marks the windows that hold its range. A
   // fenced start replaces the mask, because it either waited for the engine
   // to drain or the old mask lies within its own.
+  // A pause is a fenced boundary too when the pass before it wrote or the
+  // element waiting behind it on the pass channel writes. It clears the mask
+  // only once the engine is empty, because windows_busy follows the mask and
+  // must cover every op still owed a response. The next pass can arrive
+  // during the count, after a loop or unwind in the fetch.
   logic [PROG_IDX_W-1:0] running_q;
   logic                  mark;
+  logic                  in_pause;
+  logic                  next_writes;
+  logic                  pause_release;
 
   assign mark = load_element || load_hammer;
+  assign in_pause = state == EMIT_PAUSE_WAIT || state == EMIT_PAUSE_COUNT;
+  assign next_writes = pass_valid && pass.kind == PASS_ELEMENT && element_writes;
+  assign pause_release = enable && in_pause && engine_idle && (prev_write || next_writes);
 
   always_ff @(posedge clk) begin
     if (!rst_n || launch || release_windows) begin
@@ -394,6 +408,8 @@ module ow_seq_emit
       in_use = pass.hits;
     end else if (mark) begin
       in_use = in_use_q | pass.hits;
+    end else if (pause_release) begin
+      in_use = '0;
     end else begin
       in_use = in_use_q;
     end
