@@ -872,12 +872,36 @@ the controller accepts on W and for each data beat that it returns on R,
 from any source. In a cycle with no data beat on either channel it gains one
 whole token instead, but only when no mission fragment holds back the refill.
 A fragment at the head of its port holds back the refill when it takes part
-in arbitration, or when it is held only by the controller side: the
-controller stage or the write-order queue full, or its ID at the outstanding
-limit while its port's response output on that channel holds no response
-that the initiator has not taken. A fragment held by its own port (no W beat
-yet, its local responder full, or its ID at the limit while the initiator
-leaves a response of that channel untaken) does not hold back the refill. A BIST grant
+in arbitration, or when every condition that keeps it out of arbitration is
+held by the controller side as listed in the table below. A fragment kept out
+by any other condition does not hold back the refill.
+
+============================  ================================================
+Condition                     Held by the controller side when
+============================  ================================================
+controller stage full         always
+write-order queue full        the controller holds back a W beat
+first W beat not at the port  the controller holds back a W beat and the
+                              initiator does not hold back W
+ID at the outstanding limit   the initiator leaves no response of that channel
+                              untaken and, for a write, does not hold back W
+local responder full          as for the ID limit, while the responder sends
+                              none of its answers
+============================  ================================================
+
+The controller holds back a W beat when WVALID is high and WREADY low at the
+controller port. The initiator holds back W when WREADY is high and WVALID
+low at its port while a write of that port, granted or at the head, still
+waits for W beats. It leaves a response untaken when RVALID is high and
+RREADY low, or BVALID high and BREADY low, at its port. A full local
+responder that sends none of its answers is waiting for controller responses
+of their IDs, or for W beats that the initiator holds back. Controller
+backpressure therefore never refills the bucket, and an initiator that holds
+back W or leaves its responses untaken cannot starve the BIST, whether it
+holds up fragments of its own port or those of the other port behind it in
+the write-order queue.
+
+A BIST grant
 needs a whole token. The BIST can be granted on one channel in consecutive
 cycles while tokens last, so with no mission traffic and SHARE 255 a
 read-only or a write-only element is accepted at about one burst a cycle.

@@ -476,18 +476,46 @@ beat that the controller accepts on W and for each data beat that the block
 takes from the controller on R, whatever the source, or one whole token in a
 cycle with neither when no mission head holds back the idle refill.
 
-A mission head holds back the refill when it is valid and not refused with
-its local responder full. An AW head also needs its first W beat and
-disposition room at the port (``aw_valid``). A head held by the controller
-stage or the write-order queue still holds it back, so controller
-backpressure never refills the bucket. A head whose ID has 63 fragments
-outstanding holds it back only while the port's response output on that
-channel holds no beat that the initiator leaves untaken (RVALID and not
-RREADY for an AR head, BVALID and not BREADY for an AW head). The limit is
-then held only by responses that the controller owes, while an initiator
-that stalls its responses cannot starve the BIST. The alternation rule
-counts only heads that take part in arbitration, and a head at its ID limit
-does not.
+A mission head holds back the refill when it is present and every condition
+that keeps it out of arbitration is held by the controller side. The terms
+are formed in ow_share_online from the signals listed in the table below. A
+head whose condition is false in its row does not hold back the refill.
+
+==========================  =====================  ============================
+Condition                   Signal low             Holds back the refill when
+==========================  =====================  ============================
+controller stage full       stage ``in_ready``     always
+first W beat or             ``aw_valid``           ``w_held`` and not
+disposition room missing                           ``w_withheld``
+write-order queue full      ``worder_room``        ``w_held``
+(forwarded head)
+ID at its limit             ``ar_seq_room``,       not ``untaken`` and, for
+                            ``aw_seq_room``        AW, not ``w_withheld``
+local responder full        ``r_local_room``,      as the ID limit, and the
+(refused head)              ``b_local_room``       responder's ``waiting``
+==========================  =====================  ============================
+
+``w_held`` is ``ddr.wvalid`` and not ``ddr.wready``. ``w_withheld`` comes
+from the port and is its ``wready`` high and ``wvalid`` low with no unclaimed
+W beat in the port (W beat balance not positive), so some write of the port
+waits for W that the initiator does not send. ``untaken`` is RVALID and not
+RREADY at the port for an AR head, BVALID and not BREADY for an AW head.
+``waiting`` of a local responder is its slots full and no answer active,
+so every slot waits for earlier responses of its ID or for the W beats of a
+refused write.
+
+Under W backpressure the three W registers of a port hold beats of fragments
+already granted, so the next head has no W beat of its own (``aw_valid``
+low) although its initiator keeps WVALID high. Such a head still holds back
+the refill while the controller holds a W beat. The condition on ``w_held``
+for the write-order queue and the missing beat keeps an initiator that holds
+back W from starving the BIST through the other port, whose beats and heads
+then wait behind its granted fragment while the controller's W channel is
+empty. The alternation rule counts only heads that take part in arbitration.
+
+The handshake inputs (port ``wvalid``, ``rready`` and ``bready``, controller
+``wready``) reach the refill select through two gates each. The other terms
+are flop outputs or a compare of the registered W beat balance.
 
 A BIST grant needs a whole token, which the grant logic reads as a non-zero
 integer part of the registered level. When the level is below two tokens and
