@@ -513,9 +513,10 @@ back W from starving the BIST through the other port, whose beats and heads
 then wait behind its granted fragment while the controller's W channel is
 empty. The alternation rule counts only heads that take part in arbitration.
 
-The handshake inputs (port ``wvalid``, ``rready`` and ``bready``, controller
-``wready``) reach the refill select through two gates each. The other terms
-are flop outputs or a compare of the registered W beat balance.
+The port's ``wvalid``, ``rready`` and ``bready`` and the controller's
+``wready`` reach the refill select through a few gates, alongside the path
+of ``wready`` through the W beat gain. The other terms come from flops or
+from a compare of the registered W beat balance.
 
 A BIST grant needs a whole token, which the grant logic reads as a non-zero
 integer part of the registered level. When the level is below two tokens and

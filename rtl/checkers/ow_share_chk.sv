@@ -28,7 +28,9 @@ module ow_share_chk
     input logic                   ddr_wlast,
     input logic [AXI_CHECK_W-1:0] ddr_wuser,
 
-    // Port responses
+    // Port W handshake and responses
+    input logic [PORTS-1:0]                   port_wvalid,
+    input logic [PORTS-1:0]                   port_wready,
     input logic [PORTS-1:0]                   port_rvalid,
     input logic [PORTS-1:0]                   port_rready,
     input logic [PORTS-1:0][MISSION_ID_W-1:0] port_rid,
@@ -63,6 +65,8 @@ module ow_share_chk
     input logic [PORTS-1:0] aw_seq_room,
     input logic [PORTS-1:0] r_local_room,
     input logic [PORTS-1:0] b_local_room,
+    input logic [PORTS-1:0] r_local_waiting,
+    input logic [PORTS-1:0] b_local_waiting,
     input logic [PORTS-1:0] ar_refuse,
     input logic [PORTS-1:0] aw_refuse,
     input logic [PORTS-1:0] ar_forward_grant,
@@ -427,15 +431,39 @@ module ow_share_chk
       + (BUCKET_W + 1)'(bist_aw_grant) * (BUCKET_W + 1)'(BUCKET_ONE);
 
   // Heads that hold back the idle refill, from the port signals
+  logic             controller_w_held;
+  logic [PORTS-1:0] initiator_w_held;
+  logic [PORTS-1:0] r_untaken;
+  logic [PORTS-1:0] b_untaken;
   logic [PORTS-1:0] ar_holds_refill;
   logic [PORTS-1:0] aw_holds_refill;
 
+  assign controller_w_held = ddr_wvalid && !ddr_wready;
+
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      ar_holds_refill[p] = ar_valid[p] && (ar_refuse[p] ? r_local_room[p] : 1'b1)
-          && (ar_seq_room[p] || !(port_rvalid[p] && !port_rready[p]));
-      aw_holds_refill[p] = aw_valid[p] && (aw_refuse[p] ? b_local_room[p] : 1'b1)
-          && (aw_seq_room[p] || !(port_bvalid[p] && !port_bready[p]));
+      initiator_w_held[p] = port_wready[p] && !port_wvalid[p] && (w_credit[p] == '0);
+      r_untaken[p] = port_rvalid[p] && !port_rready[p];
+      b_untaken[p] = port_bvalid[p] && !port_bready[p];
+
+      ar_holds_refill[p] = ar_valid[p] && (ar_seq_room[p] || !r_untaken[p]);
+      if (ar_refuse[p] && !r_local_room[p]) begin
+        ar_holds_refill[p] &= r_local_waiting[p] && !r_untaken[p];
+      end
+
+      aw_holds_refill[p] = aw_present[p];
+      if (!aw_valid[p]) begin
+        aw_holds_refill[p] &= controller_w_held && !initiator_w_held[p];
+      end
+      if (!aw_refuse[p] && !worder_room) begin
+        aw_holds_refill[p] &= controller_w_held;
+      end
+      if (!aw_seq_room[p]) begin
+        aw_holds_refill[p] &= !b_untaken[p] && !initiator_w_held[p];
+      end
+      if (aw_refuse[p] && !b_local_room[p]) begin
+        aw_holds_refill[p] &= b_local_waiting[p] && !b_untaken[p] && !initiator_w_held[p];
+      end
     end
   end
 

@@ -45,6 +45,7 @@ module ow_share
   mission_req_t [PORTS-1:0]                      aw_head;
   logic         [PORTS-1:0]                      aw_grant;
   dispose_t     [PORTS-1:0]                      aw_dispose;
+  logic         [PORTS-1:0]                      w_withheld;
   logic         [PORTS-1:0]                      w_valid;
   logic         [PORTS-1:0]                      w_ready;
   mission_w_t   [PORTS-1:0]                      w_beat;
@@ -71,6 +72,7 @@ module ow_share
       .aw_head      (aw_head[PORT_TM]),
       .aw_grant     (aw_grant[PORT_TM]),
       .aw_dispose   (aw_dispose[PORT_TM]),
+      .w_withheld   (w_withheld[PORT_TM]),
       .w_valid      (w_valid[PORT_TM]),
       .w_ready      (w_ready[PORT_TM]),
       .w_beat       (w_beat[PORT_TM]),
@@ -98,6 +100,7 @@ module ow_share
       .aw_head      (aw_head[PORT_CPU]),
       .aw_grant     (aw_grant[PORT_CPU]),
       .aw_dispose   (aw_dispose[PORT_CPU]),
+      .w_withheld   (w_withheld[PORT_CPU]),
       .w_valid      (w_valid[PORT_CPU]),
       .w_ready      (w_ready[PORT_CPU]),
       .w_beat       (w_beat[PORT_CPU]),
@@ -257,6 +260,7 @@ module ow_share
   logic                 ar_last_bist;
   logic     [PORTS-1:0] ar_seq_room;
   logic     [PORTS-1:0] r_local_room;
+  logic     [PORTS-1:0] r_local_waiting;
   ddr_req_t             ddr_ar;
   logic                 ddr_ar_valid;
 
@@ -313,6 +317,7 @@ module ow_share
   logic                                            aw_last_bist;
   logic     [         PORTS-1:0]                   aw_seq_room;
   logic     [         PORTS-1:0]                   b_local_room;
+  logic     [         PORTS-1:0]                   b_local_waiting;
   logic     [         PORTS-1:0][LOCAL_SLOT_W-1:0] b_free_slot;
   ddr_req_t                                        ddr_aw;
   logic                                            ddr_aw_valid;
@@ -458,6 +463,8 @@ module ow_share
       .refuse_resp           (refuse_resp),
       .r_local_room          (r_local_room),
       .b_local_room          (b_local_room),
+      .r_local_waiting       (r_local_waiting),
+      .b_local_waiting       (b_local_waiting),
       .b_free_slot           (b_free_slot),
       .local_w_done          (local_w_done),
       .local_w_slot          (local_w_slot),
@@ -559,14 +566,19 @@ module ow_share
       .fwdec               (fwdec),
       .ar_valid            (ar_valid),
       .ar_head             (ar_head),
+      .aw_present          (aw_present),
       .aw_valid            (aw_valid),
       .aw_head             (aw_head),
       .ar_seq_room         (ar_seq_room),
       .aw_seq_room         (aw_seq_room),
       .r_local_room        (r_local_room),
       .b_local_room        (b_local_room),
+      .r_local_waiting     (r_local_waiting),
+      .b_local_waiting     (b_local_waiting),
       .r_untaken           (r_untaken),
       .b_untaken           (b_untaken),
+      .w_withheld          (w_withheld),
+      .worder_room         (worder_room),
       .ar_refuse           (ar_refuse),
       .aw_refuse           (aw_refuse),
       .ar_forward_grant    (ar_forward_grant),
@@ -601,6 +613,7 @@ module ow_share
       .bist_aw_allowed     (bist_aw_allowed),
       .bist_outstanding    (bist_outstanding),
       .ddr_w_beat          (ddr.wvalid && ddr.wready),
+      .ddr_w_held          (ddr.wvalid && !ddr.wready),
       .ddr_r_beat          (ddr.rvalid && ddr.rready),
       .violation_count     (violation_count),
       .violation_addr      (violation_addr),

@@ -20,6 +20,7 @@ module ow_share_local
     input  logic [              1:0] accept_resp,
     input  logic                     accept_last,
     output logic                     room,
+    output logic                     waiting,
     output logic [ LOCAL_SLOT_W-1:0] free_slot,
 
     // Write data of a slot drained at the port
@@ -103,6 +104,10 @@ module ow_share_local
 
   assign local_last = READ ? (beat == slot_len[active_slot]) : 1'b1;
   assign finishing  = local_take && local_last;
+
+  // Full with no answer under way, so every slot waits for earlier responses
+  // of its ID or for its W beats
+  assign waiting    = !room && !active;
 
   always_comb begin
     pick_mask = slot_ready;

@@ -31,14 +31,19 @@ module ow_share_online
     // Mission heads and their grants
     input  logic         [PORTS-1:0] ar_valid,
     input  mission_req_t [PORTS-1:0] ar_head,
+    input  logic         [PORTS-1:0] aw_present,
     input  logic         [PORTS-1:0] aw_valid,
     input  mission_req_t [PORTS-1:0] aw_head,
     input  logic         [PORTS-1:0] ar_seq_room,
     input  logic         [PORTS-1:0] aw_seq_room,
     input  logic         [PORTS-1:0] r_local_room,
     input  logic         [PORTS-1:0] b_local_room,
+    input  logic         [PORTS-1:0] r_local_waiting,
+    input  logic         [PORTS-1:0] b_local_waiting,
     input  logic         [PORTS-1:0] r_untaken,
     input  logic         [PORTS-1:0] b_untaken,
+    input  logic         [PORTS-1:0] w_withheld,
+    input  logic                     worder_room,
     output logic         [PORTS-1:0] ar_refuse,
     output logic         [PORTS-1:0] aw_refuse,
     input  logic         [PORTS-1:0] ar_forward_grant,
@@ -83,6 +88,7 @@ module ow_share_online
 
     // Data beats at the controller
     input logic ddr_w_beat,
+    input logic ddr_w_held,
     input logic ddr_r_beat,
 
     // Status
@@ -226,22 +232,35 @@ module ow_share_online
   // ==========================================================================
   // Token bucket
   // ==========================================================================
-  // A head held by its own port does not hold back the idle refill: no W
-  // beat yet (aw_valid low) or its local responder full. A head at its ID
-  // limit holds it back only while the initiator takes the responses of that
-  // channel, so an initiator that stalls R or B cannot starve the BIST.
+  // A head holds back the idle refill unless something other than the
+  // controller keeps it out of arbitration. A write head without its W beat
+  // or behind a full write-order queue holds it back only while the
+  // controller holds a W beat, because under W backpressure the port's W
+  // registers carry beats of fragments already granted. An initiator that
+  // holds back W or leaves responses untaken holds its own heads, and one
+  // that holds back W leaves the controller's W channel empty, so neither
+  // can starve the BIST.
   localparam int unsigned BUCKET_FRACTION_W = 8;
 
   logic             one_token;
   logic             two_tokens;
+  logic [PORTS-1:0] r_own_hold;
+  logic [PORTS-1:0] b_own_hold;
   logic [PORTS-1:0] ar_holds_refill;
   logic [PORTS-1:0] aw_holds_refill;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_refill
-    assign ar_holds_refill[p] = ar_valid[p] && !(ar_refuse[p] && !r_local_room[p])
-        && (ar_seq_room[p] || !r_untaken[p]);
-    assign aw_holds_refill[p] = aw_valid[p] && !(aw_refuse[p] && !b_local_room[p])
-        && (aw_seq_room[p] || !b_untaken[p]);
+    assign r_own_hold[p] = r_untaken[p];
+    assign b_own_hold[p] = b_untaken[p] || w_withheld[p];
+
+    assign ar_holds_refill[p] = ar_valid[p]
+        && (ar_seq_room[p] || !r_own_hold[p])
+        && (!ar_refuse[p] || r_local_room[p] || (r_local_waiting[p] && !r_own_hold[p]));
+    assign aw_holds_refill[p] = aw_present[p]
+        && (aw_valid[p] || (ddr_w_held && !w_withheld[p]))
+        && (aw_refuse[p] || worder_room || ddr_w_held)
+        && (aw_seq_room[p] || !b_own_hold[p])
+        && (!aw_refuse[p] || b_local_room[p] || (b_local_waiting[p] && !b_own_hold[p]));
   end
 
   assign refill_held = (ar_holds_refill != '0) || (aw_holds_refill != '0);

@@ -20,6 +20,9 @@ module ow_share_port
     input  logic         aw_grant,
     input  dispose_t     aw_dispose,
 
+    // Initiator holds back W that the port waits for
+    output logic w_withheld,
+
     // Forwarded W beats
     output logic       w_valid,
     input  logic       w_ready,
@@ -252,6 +255,10 @@ module ow_share_port
 
   assign balance_positive = !balance[BALANCE_W-1] && (balance != '0);
   assign w_credit         = balance_positive ? CREDIT_W'(balance) : '0;
+
+  // With no unclaimed beat in the port, a granted fragment or the head still
+  // waits for W, and an initiator that could send and does not holds it
+  assign w_withheld       = axi.wready && !axi.wvalid && !balance_positive;
 
   // ==========================================================================
   // W disposition in AW order
