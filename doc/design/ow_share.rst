@@ -658,81 +658,95 @@ Test                      Case
 The window and bucket tests of ``test_share_win`` are listed in the table
 below.
 
-===========================  ===================================================
-Test                         Case
-===========================  ===================================================
-``firewall_order``           one window, 120 bursts of IDs 3 and 7 from both
-                             ports inside and outside it, DECERR with zero data
-                             in per-ID order, VIOL_COUNT per refused fragment,
-                             every violation address a refused fragment
-``commit_mid_write``         a 64-beat write with slow W beats, window committed
-                             over its row after three fragments, later
-                             fragments refused, their W beats dropped, DECERR
-``drain_counts``             mission traffic with 60 to 160 cycles of latency,
-                             two commits adding windows, drain end against the
-                             fragments forwarded before each commit, then a
-                             commit that only removes a window
-``hold_release``             window shrunk with BIST reads in flight, BIST write
-                             into the held rows granted, mission read of them
-                             refused, release only with the engine idle
-``hold_per_window``          two held windows, the one not busy released after
-                             one cycle while the busy one stays held until its
-                             busy bit clears, every hold kept through a soft
-                             reset until ``soft_reset_busy`` ends
-``bist_outside``             BIST read and write outside the windows, then a
-                             BIST read into a draining window, each fatal with
-                             ERROR 8 and not forwarded, soft reset recovery
-``share_saturated``          share 32, both ports and the BIST saturating, BIST
-                             fraction of the data beats in every 4,096-cycle
-                             window (steps of 512)
-``share_stalled``            as ``share_saturated`` with AR, AW, W, R and B
-                             stalled independently (ready or valid 80%, 75%,
-                             85%, 80% and 70% of cycles)
-``share_unlimited_queue``    as ``share_stalled`` with no controller queue
-                             limit, R and B returned in half the cycles, four
-                             IDs a port, so the ports sit at their ID limits
-``share_untaken_responses``  a port with 80 reads of one ID and RREADY low,
-                             BIST writes granted at least 500 times in 2,000
-                             cycles
-``bucket_wait_bound``        BIST saturating at share 255 and 32, three weight
-                             pairs, longest grant wait
-``window_moves``             twelve commits that move, shrink, remove and add
-                             windows under mission and BIST traffic, the BIST
-                             stopped when a hold blocks a commit
-``hold_after_soft_reset``    soft reset with 37 BIST writes at the controller,
-                             the removed window held until they return, a
-                             mission write to it refused before and forwarded
-                             after the release
-``bist_back_to_back``        share 255, no mission traffic, BIST reads then
-                             writes at least 0.9 grants a cycle on one channel
-``stage_commit_remap``       a BIST read taken on the activation edge of a set
-                             that moves its window, and one waiting in the stage
-                             across a commit, both granted with no fatal
-``stage_outside``            a head outside the BIST set with an inside request
-                             behind it, fatal with ERROR 8, neither sent,
-                             presented until the soft reset empties the stage
-``stage_soft_reset_full``    soft reset with the stage full and a fifth read
-                             offered in the pulse cycle, the staged reads never
-                             sent, the fifth not taken
-===========================  ===================================================
+==============================  ===================================================
+Test                            Case
+==============================  ===================================================
+``firewall_order``              one window, 120 bursts of IDs 3 and 7 from both
+                                ports inside and outside it, DECERR with zero data
+                                in per-ID order, VIOL_COUNT per refused fragment,
+                                every violation address a refused fragment
+``commit_mid_write``            a 64-beat write with slow W beats, window committed
+                                over its row after three fragments, later
+                                fragments refused, their W beats dropped, DECERR
+``drain_counts``                mission traffic with 60 to 160 cycles of latency,
+                                two commits adding windows, drain end against the
+                                fragments forwarded before each commit, then a
+                                commit that only removes a window
+``hold_release``                window shrunk with BIST reads in flight, BIST write
+                                into the held rows granted, mission read of them
+                                refused, release only with the engine idle
+``hold_per_window``             two held windows, the one not busy released after
+                                one cycle while the busy one stays held until its
+                                busy bit clears, every hold kept through a soft
+                                reset until ``soft_reset_busy`` ends
+``bist_outside``                BIST read and write outside the windows, then a
+                                BIST read into a draining window, each fatal with
+                                ERROR 8 and not forwarded, soft reset recovery
+``share_saturated``             share 32, both ports and the BIST saturating, BIST
+                                fraction of the data beats in every 4,096-cycle
+                                window (steps of 512)
+``share_stalled``               as ``share_saturated`` with AR, AW, W, R and B
+                                stalled independently (ready or valid 80%, 75%,
+                                85%, 80% and 70% of cycles)
+``share_unlimited_queue``       as ``share_stalled`` with no controller queue
+                                limit, R and B returned in half the cycles, four
+                                IDs a port, so the ports sit at their ID limits
+``share_untaken_responses``     a port with 80 reads of one ID and RREADY low,
+                                BIST writes granted at least 500 times in 2,000
+                                cycles
+``share_write_backpressure``    share 32, both ports writing only with WVALID
+                                always high, bursts of 1 or 2 beats or up to 64,
+                                AW, W and B stalled 20% of cycles, BIST fraction
+                                as in ``share_saturated``
+``share_withheld_write_data``   a port that sends one W beat of a 16-beat write
+                                and holds back the rest while the other port
+                                writes at full rate, BIST reads granted at least
+                                500 times in 2,000 cycles
+``share_local_waiting``         refused reads behind a read of their ID with 900
+                                cycles of latency, at most eight BIST reads
+                                granted while they wait
+``bucket_wait_bound``           BIST saturating at share 255 and 32, three weight
+                                pairs, longest grant wait
+``window_moves``                twelve commits that move, shrink, remove and add
+                                windows under mission and BIST traffic, the BIST
+                                stopped when a hold blocks a commit
+``hold_after_soft_reset``       soft reset with 37 BIST writes at the controller,
+                                the removed window held until they return, a
+                                mission write to it refused before and forwarded
+                                after the release
+``bist_back_to_back``           share 255, no mission traffic, BIST reads then
+                                writes at least 0.9 grants a cycle on one channel
+``stage_commit_remap``          a BIST read taken on the activation edge of a set
+                                that moves its window, and one waiting in the stage
+                                across a commit, both granted with no fatal
+``stage_outside``               a head outside the BIST set with an inside request
+                                behind it, fatal with ERROR 8, neither sent,
+                                presented until the soft reset empties the stage
+``stage_soft_reset_full``       soft reset with the stage full and a fifth read
+                                offered in the pulse cycle, the staged reads never
+                                sent, the fifth not taken
+==============================  ===================================================
 
 The BIST fraction and the longest grant waits of these tests, measured by
 the runner of ``make test`` (``dv/run.py``) on the share tests with seed 1,
 are listed in the table below. Waits are in counted cycles of the interface
 specification, section 10.3.
 
-=========================  ================  =====  ======  =====  ======
-Test                       BIST fraction     TM AR  CPU AR  TM AW  CPU AW
-=========================  ================  =====  ======  =====  ======
-``share_saturated``        12.45% to 12.54%  4      4       1      1
-``share_stalled``          12.44% to 12.60%  4      4       3      3
-``share_unlimited_queue``  12.26% to 12.67%  4      3       2      2
-``bucket_wait_bound``      not measured      10     10      10     10
-=========================  ================  =====  ======  =====  ======
+============================  ================  =====  ======  =====  ======
+Test                          BIST fraction     TM AR  CPU AR  TM AW  CPU AW
+============================  ================  =====  ======  =====  ======
+``share_saturated``           12.45% to 12.54%  4      4       1      1
+``share_stalled``             12.44% to 12.60%  4      4       3      3
+``share_unlimited_queue``     12.26% to 12.67%  4      3       2      2
+``share_write_backpressure``  12.45% to 12.54%  none   none    3      2
+``bucket_wait_bound``         not measured      10     10      10     10
+============================  ================  =====  ======  =====  ======
 
 In the same run ``bist_back_to_back`` gave 0.997 BIST AR grants a cycle and
 0.999 BIST AW grants a cycle, and ``share_untaken_responses`` gave 1,070
-BIST writes in 2,000 cycles.
+BIST writes in 2,000 cycles. ``share_withheld_write_data`` gave 1,074 BIST
+reads in 2,000 cycles. Run alone, ``share_local_waiting`` granted 3 BIST
+reads while the refused reads waited.
 
 In ``drain_counts`` the drains ended 3 cycles after the controller
 returned the last fragment forwarded before the commit.

@@ -1202,6 +1202,95 @@ async def share_untaken_responses(dut):
     env.finish("share_untaken_responses")
 
 
+def write_generator(env, master, rng, limit=16):
+    """INCR writes only, half of them one or two beats, at most limit outstanding."""
+    def generator(kind):
+        if kind == "read" or master.outstanding >= limit:
+            return None
+        # Up to 64 beats, so a burst from column 0 stays inside its 4 KB page
+        length = rng.choice([0, 1]) if rng.random() < 0.5 else rng.randrange(64)
+        return burst(rng.randrange(16), address(0, env.unique_row()), length)
+    return generator
+
+
+@cocotb.test()
+async def share_write_backpressure(dut):
+    """Share 32/256 with both ports writing at full rate and W held back by the controller."""
+    env = Env(dut, seed=44)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None], weights=(2, 3))
+    env.ctrl.latency = (10, 30)
+    env.ctrl.queue_limit = 32
+    rng = random.Random(env.seed + 5)
+    for master in env.masters:
+        master.generator = write_generator(env, master, rng)
+    env.bist.target = (1, 0, 1000)
+    env.bist.rate = 1.0
+    env.ctrl.ready_rate.update({"aw": 0.8, "w": 0.8, "b": 0.8})
+    await env.run(1000)
+    env.share_start = env.cycle
+    await env.run(5 * 4096)
+    share_windows(env, "share_write_backpressure")
+    await env.drain()
+    env.finish("share_write_backpressure")
+
+
+@cocotb.test()
+async def share_withheld_write_data(dut):
+    """A port that holds back W of a granted write does not starve BIST reads."""
+    env = Env(dut, seed=45)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (4, 20)
+    rng = random.Random(env.seed + 5)
+    slow, fast = env.masters
+    fast.generator = write_generator(env, fast, rng)
+    # The first beat only, so the granted first fragment owes its second
+    slow.writes_planned = [burst(3, address(0, 3000), 15)]
+    await env.run(1)
+    slow.w_rate = 0.0
+    await env.run(400)
+    if not slow.w_bursts:
+        env.fail("held write finished before the measurement")
+    env.bist.target = (1, 0, 1000)
+    env.bist.read_only = True
+    env.bist.rate = 1.0
+    start = env.cycle
+    await env.run(2000)
+    reads = bist_accepted(env, "r", start, env.cycle)
+    dut._log.info("share_withheld_write_data: %d BIST reads granted in 2000 cycles", reads)
+    if reads < 500:
+        env.fail(f"only {reads} BIST reads granted with W held back")
+    slow.w_rate = 1.0
+    await env.drain()
+    env.finish("share_withheld_write_data")
+
+
+@cocotb.test()
+async def share_local_waiting(dut):
+    """Refused reads queued behind a slow controller read of their ID hold back the refill."""
+    env = Env(dut, seed=46)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (900, 900)
+    env.ctrl.queue_limit = 1 << 30
+    master = env.masters[0]
+    master.reads_planned = [burst(2, address(0, 3000), 0)]
+    master.reads_planned += [burst(2, address(1, 10 + k), 0) for k in range(9)]
+    await env.run(100)
+    if master.ar_current is None:
+        env.fail("refused read not held behind a full local responder")
+    env.bist.target = (1, 0, 1000)
+    env.bist.read_only = True
+    env.bist.rate = 1.0
+    start = env.cycle
+    await env.run(600)
+    reads = bist_accepted(env, "r", start, env.cycle)
+    dut._log.info("share_local_waiting: %d BIST reads granted in 600 cycles", reads)
+    # The bucket holds at most eight tokens, and no data beat refills it
+    if reads > 8:
+        env.fail(f"{reads} BIST reads granted while the refused reads waited")
+    await env.drain()
+    env.finish("share_local_waiting")
+
+
 @cocotb.test()
 async def bucket_wait_bound(dut):
     """Wait bound with the BIST saturating at share 255/256 and 32/256."""
