@@ -232,14 +232,10 @@ module ow_share_online
   // ==========================================================================
   // Token bucket
   // ==========================================================================
-  // A head holds back the idle refill unless something other than the
-  // controller keeps it out of arbitration. A write head without its W beat
-  // or behind a full write-order queue holds it back only while the
-  // controller holds a W beat, because under W backpressure the port's W
-  // registers carry beats of fragments already granted. An initiator that
-  // holds back W or leaves responses untaken holds its own heads, and one
-  // that holds back W leaves the controller's W channel empty, so neither
-  // can starve the BIST.
+  // A head holds back the idle refill unless an initiator keeps it out.
+  // Under W backpressure the port's W registers hold beats of granted
+  // fragments, so a write head without its beat still holds it back while
+  // the controller holds a W beat.
   localparam int unsigned BUCKET_FRACTION_W = 8;
 
   logic             one_token;
