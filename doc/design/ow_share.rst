@@ -763,9 +763,10 @@ Test                      TM AR  CPU AR  TM AW  CPU AW
 
 The traffic manager sends no reads in ``delayed_write_data``.
 
-The formal harnesses of the firewall and the bucket were written for the
-unit before the BIST request stage and the per-window release, and have not
-been run against this version.
+On this version the bucket proof (tasks prove and pdr), the firewall proof
+and the bounded wait and route proofs of the ``formal`` target pass. The
+wait bound with windows and online BIST grants (``formal-online``) was not
+run.
 
 Before the BIST request stage was added, the unit alone, behind a flat
 wrapper that takes the map as an input and with the port delays of the
