@@ -763,10 +763,10 @@ Test                      TM AR  CPU AR  TM AW  CPU AW
 
 The traffic manager sends no reads in ``delayed_write_data``.
 
-On this version the bucket proof (tasks prove and pdr), the firewall proof
-and the bounded wait and route proofs of the ``formal`` target pass. The
-wait bound with windows and online BIST grants (``formal-online``) was not
-run.
+On this version the bucket proof (tasks prove and pdr), the firewall proof,
+the six route_merge tasks of the ``formal`` target and the bounded wait and
+route proofs pass. The wait bound with windows and online BIST grants
+(``formal-online``) was not run.
 
 Before the BIST request stage was added, the unit alone, behind a flat
 wrapper that takes the map as an input and with the port delays of the
@@ -777,3 +777,5 @@ through the decode of a mission head, the window compare and the AW arbiter
 to the BIST AW ready. The BIST ready now comes from the stage's registered
 ready, and the BIST lane's decode, compare and remap end in the stage. This
 version has not been synthesized alone.
+``make synth`` of the whole ow_top with this version gave a worst setup
+slack of 827.6 ps at the slow corner before placement.
