@@ -67,6 +67,12 @@ module ow_share_chk
     input logic [PORTS-1:0] b_local_room,
     input logic [PORTS-1:0] r_local_waiting,
     input logic [PORTS-1:0] b_local_waiting,
+    input logic             r_ctrl_untaken,
+    input logic             b_ctrl_untaken,
+    input logic             ar_stage_room,
+    input logic             aw_stage_room,
+    input logic             worder_head_valid,
+    input logic [SRC_W-1:0] worder_head_tag,
     input logic [PORTS-1:0] ar_refuse,
     input logic [PORTS-1:0] aw_refuse,
     input logic [PORTS-1:0] ar_forward_grant,
@@ -433,6 +439,7 @@ module ow_share_chk
   // Heads that hold back the idle refill, from the port signals
   logic             controller_w_held;
   logic [PORTS-1:0] initiator_w_held;
+  logic             next_w_withheld;
   logic [PORTS-1:0] r_untaken;
   logic [PORTS-1:0] b_untaken;
   logic [PORTS-1:0] ar_holds_refill;
@@ -443,10 +450,19 @@ module ow_share_chk
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       initiator_w_held[p] = port_wready[p] && !port_wvalid[p] && (w_credit[p] == '0);
-      r_untaken[p] = port_rvalid[p] && !port_rready[p];
-      b_untaken[p] = port_bvalid[p] && !port_bready[p];
+    end
+    next_w_withheld = worder_head_valid
+        && (((worder_head_tag == SRC_TM) && initiator_w_held[PORT_TM])
+        || ((worder_head_tag == SRC_CPU) && initiator_w_held[PORT_CPU]));
+
+    for (int p = 0; p < PORTS; p++) begin
+      r_untaken[p] = (port_rvalid[p] && !port_rready[p]) || r_ctrl_untaken;
+      b_untaken[p] = (port_bvalid[p] && !port_bready[p]) || b_ctrl_untaken;
 
       ar_holds_refill[p] = ar_valid[p] && (ar_seq_room[p] || !r_untaken[p]);
+      if (!ar_refuse[p] && !ar_stage_room) begin
+        ar_holds_refill[p] &= !r_ctrl_untaken;
+      end
       if (ar_refuse[p] && !r_local_room[p]) begin
         ar_holds_refill[p] &= r_local_waiting[p] && !r_untaken[p];
       end
@@ -457,6 +473,9 @@ module ow_share_chk
       end
       if (!aw_refuse[p] && !worder_room) begin
         aw_holds_refill[p] &= controller_w_held;
+      end
+      if (!aw_refuse[p] && !aw_stage_room) begin
+        aw_holds_refill[p] &= !b_ctrl_untaken && (controller_w_held || !next_w_withheld);
       end
       if (!aw_seq_room[p]) begin
         aw_holds_refill[p] &= !b_untaken[p] && !initiator_w_held[p];

@@ -261,6 +261,8 @@ module ow_share
   logic     [PORTS-1:0] ar_seq_room;
   logic     [PORTS-1:0] r_local_room;
   logic     [PORTS-1:0] r_local_waiting;
+  logic                 r_ctrl_untaken;
+  logic                 ar_stage_room;
   ddr_req_t             ddr_ar;
   logic                 ddr_ar_valid;
 
@@ -289,6 +291,7 @@ module ow_share
       .ddr_valid      (ddr_ar_valid),
       .ddr_ready      (ddr.arready),
       .ddr_req        (ddr_ar),
+      .stage_room     (ar_stage_room),
       .bist_request   (ar_bist_eligible),
       .mission_request(ar_request),
       .last_bist      (ar_last_bist)
@@ -318,6 +321,8 @@ module ow_share
   logic     [         PORTS-1:0]                   aw_seq_room;
   logic     [         PORTS-1:0]                   b_local_room;
   logic     [         PORTS-1:0]                   b_local_waiting;
+  logic                                            b_ctrl_untaken;
+  logic                                            aw_stage_room;
   logic     [         PORTS-1:0][LOCAL_SLOT_W-1:0] b_free_slot;
   ddr_req_t                                        ddr_aw;
   logic                                            ddr_aw_valid;
@@ -353,6 +358,7 @@ module ow_share
       .ddr_valid      (ddr_aw_valid),
       .ddr_ready      (ddr.awready),
       .ddr_req        (ddr_aw),
+      .stage_room     (aw_stage_room),
       .bist_request   (aw_bist_eligible),
       .mission_request(aw_request),
       .last_bist      (aw_last_bist)
@@ -379,6 +385,9 @@ module ow_share
 
   logic        ddr_w_valid;
   ddr_w_t      ddr_w;
+  logic        worder_head_valid;
+  worder_tag_t worder_head_tag;
+  logic        worder_withheld;
 
   always_comb begin
     worder_tag = SRC_BIST;
@@ -406,9 +415,16 @@ module ow_share
       .ddr_valid  (ddr_w_valid),
       .ddr_ready  (ddr.wready),
       .ddr_beat   (ddr_w),
+      .head_valid (worder_head_valid),
+      .head_tag   (worder_head_tag),
       .order_count(worder_count),
       .bist_count (bist_data_count)
   );
+
+  // W beats owed next by an initiator that holds them back
+  assign worder_withheld = worder_head_valid
+      && (((worder_head_tag == SRC_TM) && w_withheld[PORT_TM])
+      || ((worder_head_tag == SRC_CPU) && w_withheld[PORT_CPU]));
 
   assign ddr.wvalid = ddr_w_valid && rst_n;
   assign ddr.wdata  = ddr_w.data;
@@ -465,6 +481,8 @@ module ow_share
       .b_local_room          (b_local_room),
       .r_local_waiting       (r_local_waiting),
       .b_local_waiting       (b_local_waiting),
+      .r_ctrl_untaken        (r_ctrl_untaken),
+      .b_ctrl_untaken        (b_ctrl_untaken),
       .b_free_slot           (b_free_slot),
       .local_w_done          (local_w_done),
       .local_w_slot          (local_w_slot),
@@ -577,8 +595,13 @@ module ow_share
       .b_local_waiting     (b_local_waiting),
       .r_untaken           (r_untaken),
       .b_untaken           (b_untaken),
+      .r_ctrl_untaken      (r_ctrl_untaken),
+      .b_ctrl_untaken      (b_ctrl_untaken),
       .w_withheld          (w_withheld),
       .worder_room         (worder_room),
+      .worder_withheld     (worder_withheld),
+      .ar_stage_room       (ar_stage_room),
+      .aw_stage_room       (aw_stage_room),
       .ar_refuse           (ar_refuse),
       .aw_refuse           (aw_refuse),
       .ar_forward_grant    (ar_forward_grant),

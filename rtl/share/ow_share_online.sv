@@ -42,8 +42,13 @@ module ow_share_online
     input  logic         [PORTS-1:0] b_local_waiting,
     input  logic         [PORTS-1:0] r_untaken,
     input  logic         [PORTS-1:0] b_untaken,
+    input  logic                     r_ctrl_untaken,
+    input  logic                     b_ctrl_untaken,
     input  logic         [PORTS-1:0] w_withheld,
     input  logic                     worder_room,
+    input  logic                     worder_withheld,
+    input  logic                     ar_stage_room,
+    input  logic                     aw_stage_room,
     output logic         [PORTS-1:0] ar_refuse,
     output logic         [PORTS-1:0] aw_refuse,
     input  logic         [PORTS-1:0] ar_forward_grant,
@@ -235,26 +240,36 @@ module ow_share_online
   // A head holds back the idle refill unless an initiator keeps it out.
   // Under W backpressure the port's W registers hold beats of granted
   // fragments, so a write head without its beat still holds it back while
-  // the controller holds a W beat.
+  // the controller holds a W beat. A full controller stage is the
+  // initiators' hold when a response left untaken at either port stops the
+  // controller's response channel, or when the W beats due next are held
+  // back, because the controller may wait for them before taking AW.
   localparam int unsigned BUCKET_FRACTION_W = 8;
 
   logic             one_token;
   logic             two_tokens;
+  logic             ar_stage_held;
+  logic             aw_stage_held;
   logic [PORTS-1:0] r_own_hold;
   logic [PORTS-1:0] b_own_hold;
   logic [PORTS-1:0] ar_holds_refill;
   logic [PORTS-1:0] aw_holds_refill;
 
+  assign ar_stage_held = ar_stage_room || !r_ctrl_untaken;
+  assign aw_stage_held = aw_stage_room || (!b_ctrl_untaken && (ddr_w_held || !worder_withheld));
+
   for (genvar p = 0; p < PORTS; p++) begin : g_refill
-    assign r_own_hold[p] = r_untaken[p];
-    assign b_own_hold[p] = b_untaken[p] || w_withheld[p];
+    assign r_own_hold[p] = r_untaken[p] || r_ctrl_untaken;
+    assign b_own_hold[p] = b_untaken[p] || b_ctrl_untaken || w_withheld[p];
 
     assign ar_holds_refill[p] = ar_valid[p]
+        && (ar_refuse[p] || ar_stage_held)
         && (ar_seq_room[p] || !r_own_hold[p])
         && (!ar_refuse[p] || r_local_room[p] || (r_local_waiting[p] && !r_own_hold[p]));
     assign aw_holds_refill[p] = aw_present[p]
         && (aw_valid[p] || (ddr_w_held && !w_withheld[p]))
         && (aw_refuse[p] || worder_room || ddr_w_held)
+        && (aw_refuse[p] || aw_stage_held)
         && (aw_seq_room[p] || !b_own_hold[p])
         && (!aw_refuse[p] || b_local_room[p] || (b_local_waiting[p] && !b_own_hold[p]));
   end

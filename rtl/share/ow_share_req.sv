@@ -36,7 +36,8 @@ module ow_share_req
     input  logic     ddr_ready,
     output ddr_req_t ddr_req,
 
-    // BIST eligible this cycle, and the checker view
+    // BIST eligible this cycle, stage room, and the checker view
+    output logic             stage_room,
     output logic             bist_request,
     output logic [PORTS-1:0] mission_request,
     output logic             last_bist
@@ -50,6 +51,7 @@ module ow_share_req
   logic [PORTS-1:0] mission_blocked;
 
   assign bist_request = bist_valid && bist_allowed && bist_room && out_room;
+  assign stage_room   = out_room;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign mission_request[p] = mission_valid[p] && seq_room[p]

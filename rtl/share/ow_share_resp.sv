@@ -48,6 +48,8 @@ module ow_share_resp
     output logic         [PORTS-1:0]                                      b_local_room,
     output logic         [PORTS-1:0]                                      r_local_waiting,
     output logic         [PORTS-1:0]                                      b_local_waiting,
+    output logic                                                          r_ctrl_untaken,
+    output logic                                                          b_ctrl_untaken,
     output logic         [PORTS-1:0][LOCAL_SLOT_W-1:0]                    b_free_slot,
     input  logic         [PORTS-1:0]                                      local_w_done,
     input  logic         [PORTS-1:0][LOCAL_SLOT_W-1:0]                    local_w_slot,
@@ -101,6 +103,9 @@ module ow_share_resp
       .port_id         (r_route_id),
       .stray           (r_stray)
   );
+
+  // Controller head stopped by a port beat the initiator leaves untaken
+  assign r_ctrl_untaken = |(r_route_valid & ~r_route_ready & r_valid & ~r_ready);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_r_local
     logic [LOCAL_SLOT_W-1:0] r_free_slot_unused;
@@ -168,6 +173,8 @@ module ow_share_resp
       .port_id         (b_route_id),
       .stray           (b_stray)
   );
+
+  assign b_ctrl_untaken = |(b_route_valid & ~b_route_ready & b_valid & ~b_ready);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_b_local
     logic unused_last;

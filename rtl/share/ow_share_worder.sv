@@ -29,6 +29,10 @@ module ow_share_worder
     input  logic   ddr_ready,
     output ddr_w_t ddr_beat,
 
+    // Fragment whose W beats go next
+    output logic        head_valid,
+    output worder_tag_t head_tag,
+
     // Checker view
     output logic [WORDER_COUNT_W-1:0] order_count,
     output logic [BIST_W_COUNT_W-1:0] bist_count
@@ -107,7 +111,9 @@ module ow_share_worder
     end
   end
 
-  assign order_pop = beat_valid && out_room && beat.last;
+  assign order_pop  = beat_valid && out_room && beat.last;
+  assign head_valid = order_valid;
+  assign head_tag   = order_head;
 
   ow_eb #(
       .WIDTH($bits(ddr_w_t))
