@@ -387,6 +387,7 @@ class Controller:
         self.b_current = None
         self.ready = {"ar": 0, "aw": 0, "w": 0}
         self.queue_limit = 48
+        self.aw_after_w = False
         self.accepted = []
         self.w_sources = []
         self.w_beat_log = []
@@ -469,6 +470,10 @@ class Controller:
         if sum(len(q) for q in self.reads.values()) >= self.queue_limit:
             self.ready["ar"] = 0
         if sum(len(q) for q in self.writes.values()) + len(self.aw_order) >= self.queue_limit:
+            self.ready["aw"] = 0
+
+        # A legal slave may keep AWREADY low until the W beats of earlier AWs are in
+        if self.aw_after_w and self.aw_order:
             self.ready["aw"] = 0
         dut.ddr_axi_arready.value = self.ready["ar"]
         dut.ddr_axi_awready.value = self.ready["aw"]
@@ -1262,6 +1267,108 @@ async def share_withheld_write_data(dut):
     slow.w_rate = 1.0
     await env.drain()
     env.finish("share_withheld_write_data")
+
+
+@cocotb.test()
+async def share_withheld_stage_full(dut):
+    """Held back W at the head of the write order does not starve BIST reads through AW."""
+    env = Env(dut, seed=47)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (20, 20)
+    env.ctrl.aw_after_w = True
+    rng = random.Random(env.seed + 5)
+    slow, fast = env.masters
+    slow.writes_planned = [burst(3, address(0, 3000), 1)]
+    await env.run(1)
+    slow.w_rate = 0.0
+    await env.run(100)
+    if not env.ctrl.aw_order:
+        env.fail("held write not taken by the controller")
+
+    def generator(kind):
+        if kind == "read":
+            return None
+        return burst(rng.randrange(16), address(0, env.unique_row()), 0)
+    fast.generator = generator
+    await env.run(300)
+    env.bist.target = (1, 0, 1000)
+    env.bist.read_only = True
+    env.bist.rate = 1.0
+    start = env.cycle
+    await env.run(2000)
+    reads = bist_accepted(env, "r", start, env.cycle)
+    dut._log.info("share_withheld_stage_full: %d BIST reads granted in 2000 cycles", reads)
+    if reads < 500:
+        env.fail(f"only {reads} BIST reads granted with W held back behind a full AW stage")
+    slow.w_rate = 1.0
+    await env.drain()
+    env.finish("share_withheld_stage_full")
+
+
+@cocotb.test()
+async def share_untaken_other_port(dut):
+    """R left untaken at one port does not starve BIST writes through the other port's reads."""
+    env = Env(dut, seed=48)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (20, 60)
+    env.ctrl.queue_limit = 32
+    rng = random.Random(env.seed + 5)
+    stalled, busy = env.masters
+    stalled.ready_rate = 0.0
+    stalled.reads_planned = [burst(1, address(0, 2000 + k), 1) for k in range(8)]
+    await env.run(200)
+
+    def generator(kind):
+        if kind == "write":
+            return None
+        return burst(rng.randrange(16), address(0, env.unique_row()), 0)
+    busy.generator = generator
+    await env.run(400)
+    env.bist.target = (1, 0, 1000)
+    env.bist.read_only = False
+    env.bist.rate = 1.0
+    start = env.cycle
+    await env.run(2000)
+    writes = bist_accepted(env, "b", start, env.cycle)
+    dut._log.info("share_untaken_other_port: %d BIST writes granted in 2000 cycles", writes)
+    if writes < 500:
+        env.fail(f"only {writes} BIST writes granted with R left untaken at the other port")
+    stalled.ready_rate = 1.0
+    await env.drain()
+    env.finish("share_untaken_other_port")
+
+
+@cocotb.test()
+async def share_limit_first_beat(dut):
+    """A write head at its ID limit with its first W beat in the port holds back the refill."""
+    env = Env(dut, seed=49)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env.ctrl.latency = (1500, 1500)
+    env.ctrl.queue_limit = 1 << 30
+    master = env.masters[0]
+    master.writes_planned = [burst(4, address(0, 3000 + k), 0) for k in range(63)]
+    master.writes_planned.append(burst(4, address(0, 3100), 1))
+    # Only the first beat of the last write, then WVALID low with WREADY high
+    last = master.writes_planned[-1]
+    for _ in range(400):
+        if master.w_bursts and master.w_bursts[0] is last and master.w_current is not None:
+            master.w_rate = 0.0
+        await env.run(1)
+    if not (master.w_bursts and master.w_bursts[0] is last and master.w_beat == 1):
+        env.fail("last write not held after its first W beat")
+    env.bist.target = (1, 0, 1000)
+    env.bist.read_only = True
+    env.bist.rate = 1.0
+    start = env.cycle
+    await env.run(600)
+    reads = bist_accepted(env, "r", start, env.cycle)
+    dut._log.info("share_limit_first_beat: %d BIST reads granted in 600 cycles", reads)
+    # The bucket holds at most eight tokens, and no data beat refills it
+    if reads > 8:
+        env.fail(f"{reads} BIST reads granted while the head waited for B of its ID")
+    master.w_rate = 1.0
+    await env.drain()
+    env.finish("share_limit_first_beat")
 
 
 @cocotb.test()
