@@ -18,7 +18,8 @@ is a line of the test lists run by ``make test``, and a model is run by
 plan, and cases 22 to 36 from a review of its specification before the RTL
 was written, in part by the window model. Cases 37 to 42 come from a review of the plan
 for BIST grants in consecutive cycles and per-window hold release, before its
-RTL, and from the window model with two windows.
+RTL, and from the window model with two windows. Cases 44 to 46 come from a
+review of the idle refill rule of the BIST share.
 
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 No.   Failing case                                                Severity     Fix                                                         Covered by
@@ -144,6 +145,18 @@ No.   Failing case                                                Severity     F
 42    Stored window hits of staged requests went stale on the     high         The hits are remapped on the activation edge: the hit of a  share_win_stage_commit_remap, model ow_window
       activation edge.                                                         changed window moves to its held slot, and changed and new
                                                                                windows lose theirs.
+44    A write held back after its first W beat, with a            high         A full AW stage holds back the refill only while the        share_win_share_withheld_stage_full
+      controller that takes AW only with its W, filled the AW                  controller holds a W beat or the W beats due next are not
+      stage with the other port's writes. A full stage always                  held back by their initiator.
+      held back the refill, so their next head stopped it.
+45    R left untaken at one port stopped the controller's R       high         A controller response next in line for a port that leaves   share_win_share_untaken_other_port
+      channel, and the other port's AR heads behind the full                   its beat untaken exempts the stage-full, ID-limit and
+      stage or at their ID limit still stopped the refill.                     local-responder terms of both ports' heads on that
+                                                                               channel.
+46    The interface specification said an initiator holds back W  medium       The specification now counts W as held back only with a W   share_win_share_limit_first_beat
+      while any write of its port waits for W, so a head at its                beat balance that is not positive, as the RTL does.
+      ID limit with its first beat in the port did not hold back
+      the refill there, unlike the RTL.
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 
 2 Training block findings

@@ -879,21 +879,31 @@ by any other condition does not hold back the refill.
 ============================  ================================================
 Condition                     Held by the controller side when
 ============================  ================================================
-controller stage full         always
+controller stage full         no untaken response stops the controller's
+                              response channel and, for a write, the
+                              controller holds back a W beat or the W beats
+                              due next are not held back by their initiator
 write-order queue full        the controller holds back a W beat
 first W beat not at the port  the controller holds back a W beat and the
                               initiator does not hold back W
 ID at the outstanding limit   the initiator leaves no response of that channel
-                              untaken and, for a write, does not hold back W
+                              untaken, no untaken response stops the
+                              controller's response channel and, for a write,
+                              the initiator does not hold back W
 local responder full          as for the ID limit, while the responder sends
                               none of its answers
 ============================  ================================================
 
 The controller holds back a W beat when WVALID is high and WREADY low at the
 controller port. The initiator holds back W when WREADY is high and WVALID
-low at its port while a write of that port, granted or at the head, still
-waits for W beats. It leaves a response untaken when RVALID is high and
-RREADY low, or BVALID high and BREADY low, at its port. A full local
+low at its port while a granted fragment of that port lacks W beats or its
+head has no W beat (W beat balance not positive). It leaves a response
+untaken when RVALID is high and RREADY low, or BVALID high and BREADY low,
+at its port. An untaken response stops the controller's R or B channel when
+the controller's response next in line goes to a port that holds such a
+beat. The R channel counts for AR heads and the B channel for AW heads. The
+W beats due next are those of the oldest granted write whose W beats have
+not all been sent to the controller. A full local
 responder that sends none of its answers is waiting for controller responses
 of their IDs, or for W beats that the initiator holds back. Controller
 backpressure therefore never refills the bucket, and an initiator that holds

@@ -484,13 +484,16 @@ head whose condition is false in its row does not hold back the refill.
 ==========================  =====================  ============================
 Condition                   Signal low             Holds back the refill when
 ==========================  =====================  ============================
-controller stage full       stage ``in_ready``     always
+controller stage full       ``ar_stage_room``,     not ``ctrl_untaken`` and,
+(forwarded head)            ``aw_stage_room``      for AW, ``w_held`` or not
+                                                   ``worder_withheld``
 first W beat or             ``aw_valid``           ``w_held`` and not
 disposition room missing                           ``w_withheld``
 write-order queue full      ``worder_room``        ``w_held``
 (forwarded head)
-ID at its limit             ``ar_seq_room``,       not ``untaken`` and, for
-                            ``aw_seq_room``        AW, not ``w_withheld``
+ID at its limit             ``ar_seq_room``,       not ``untaken``, not
+                            ``aw_seq_room``        ``ctrl_untaken`` and, for
+                                                   AW, not ``w_withheld``
 local responder full        ``r_local_room``,      as the ID limit, and the
 (refused head)              ``b_local_room``       responder's ``waiting``
 ==========================  =====================  ============================
@@ -500,6 +503,13 @@ from the port and is its ``wready`` high and ``wvalid`` low with no unclaimed
 W beat in the port (W beat balance not positive), so some write of the port
 waits for W that the initiator does not send. ``untaken`` is RVALID and not
 RREADY at the port for an AR head, BVALID and not BREADY for an AW head.
+``ctrl_untaken`` (``r_ctrl_untaken`` for AR heads, ``b_ctrl_untaken`` for
+AW heads) comes from ow_share_resp and is set when the head of the
+controller response stage is routed to a port whose output holds an
+untaken beat, so it covers both ports. ``worder_withheld`` is set when the
+head of the write-order queue is a mission fragment whose port has
+``w_withheld``. The stage rooms are the registered ``in_ready`` of the
+controller stages in ow_share_req.
 ``waiting`` of a local responder is its slots full and no answer active,
 so every slot waits for earlier responses of its ID or for the W beats of a
 refused write.
@@ -511,11 +521,18 @@ the refill while the controller holds a W beat. The condition on ``w_held``
 for the write-order queue and the missing beat keeps an initiator that holds
 back W from starving the BIST through the other port, whose beats and heads
 then wait behind its granted fragment while the controller's W channel is
-empty. The alternation rule counts only heads that take part in arbitration.
+empty. A controller may also keep AWREADY low until it has the W beats of
+earlier writes, so a full AW stage behind held back W counts as the
+initiator's hold. A port that leaves R or B untaken stops that controller
+channel for every source (section 11), and the controller's request queue
+then fills, so ``ctrl_untaken`` exempts the heads of both ports. The
+alternation rule counts only heads that take part in arbitration.
 
 The port's ``wvalid``, ``rready`` and ``bready`` and the controller's
 ``wready`` reach the refill select through a few gates, alongside the path
-of ``wready`` through the W beat gain. The other terms come from flops or
+of ``wready`` through the W beat gain. ``ctrl_untaken`` adds the route
+decode of the registered response head, and ``worder_withheld`` a 2-way
+select by the registered queue head. The other terms come from flops or
 from a compare of the registered W beat balance.
 
 A BIST grant needs a whole token, which the grant logic reads as a non-zero
@@ -702,6 +719,18 @@ Test                            Case
                                 and holds back the rest while the other port
                                 writes at full rate, BIST reads granted at least
                                 500 times in 2,000 cycles
+``share_withheld_stage_full``   a port that sends one W beat of a 2-beat write,
+                                a controller that takes no AW before the W beats
+                                of earlier AWs, the other port's 1-beat writes
+                                filling the AW stage, BIST reads granted at least
+                                500 times in 2,000 cycles
+``share_untaken_other_port``    a port with 8 reads and RREADY low, the other
+                                port saturating AR on 16 IDs with a controller
+                                queue of 32, BIST writes granted at least 500
+                                times in 2,000 cycles
+``share_limit_first_beat``      a 2-beat write at its ID limit with its first W
+                                beat in the port and WVALID then low, at most
+                                eight BIST reads granted while it waits
 ``share_local_waiting``         refused reads behind a read of their ID with 900
                                 cycles of latency, at most eight BIST reads
                                 granted while they wait
@@ -745,8 +774,10 @@ Test                          BIST fraction     TM AR  CPU AR  TM AW  CPU AW
 In the same run ``bist_back_to_back`` gave 0.997 BIST AR grants a cycle and
 0.999 BIST AW grants a cycle, and ``share_untaken_responses`` gave 1,070
 BIST writes in 2,000 cycles. ``share_withheld_write_data`` gave 1,074 BIST
-reads in 2,000 cycles. Run alone, ``share_local_waiting`` granted 3 BIST
-reads while the refused reads waited.
+reads, ``share_withheld_stage_full`` 1,073 BIST reads and
+``share_untaken_other_port`` 1,070 BIST writes in 2,000 cycles.
+``share_local_waiting`` granted 3 BIST reads while the refused reads waited.
+Run alone, ``share_limit_first_beat`` granted 8 BIST reads in 600 cycles.
 
 In ``drain_counts`` the drains ended 3 cycles after the controller
 returned the last fragment forwarded before the commit.
@@ -764,8 +795,8 @@ Test                      TM AR  CPU AR  TM AW  CPU AW
 The traffic manager sends no reads in ``delayed_write_data``.
 
 On this version the bucket proof (tasks prove and pdr), the firewall proof,
-the six route_merge tasks of the ``formal`` target and the bounded wait and
-route proofs pass. The wait bound with windows and online BIST grants
+the four wait_arb and six route_merge tasks of the ``formal`` target and the
+bounded wait and route proofs pass. The wait bound with windows and online BIST grants
 (``formal-online``) was not run.
 
 Before the BIST request stage was added, the unit alone, behind a flat
@@ -778,4 +809,5 @@ to the BIST AW ready. The BIST ready now comes from the stage's registered
 ready, and the BIST lane's decode, compare and remap end in the stage. This
 version has not been synthesized alone.
 ``make synth`` of the whole ow_top with this version gave a worst setup
-slack of 827.6 ps at the slow corner before placement.
+slack of 795.2 ps at the slow corner before placement, on a path from the
+address map register to the write-order queue.
