@@ -476,18 +476,64 @@ beat that the controller accepts on W and for each data beat that the block
 takes from the controller on R, whatever the source, or one whole token in a
 cycle with neither when no mission head holds back the idle refill.
 
-A mission head holds back the refill when it is valid and not refused with
-its local responder full. An AW head also needs its first W beat and
-disposition room at the port (``aw_valid``). A head held by the controller
-stage or the write-order queue still holds it back, so controller
-backpressure never refills the bucket. A head whose ID has 63 fragments
-outstanding holds it back only while the port's response output on that
-channel holds no beat that the initiator leaves untaken (RVALID and not
-RREADY for an AR head, BVALID and not BREADY for an AW head). The limit is
-then held only by responses that the controller owes, while an initiator
-that stalls its responses cannot starve the BIST. The alternation rule
-counts only heads that take part in arbitration, and a head at its ID limit
-does not.
+A mission head holds back the refill when it is present and every condition
+that keeps it out of arbitration is held by the controller side. The terms
+are formed in ow_share_online from the signals listed in the table below. A
+head whose condition is false in its row does not hold back the refill.
+
+==========================  =====================  ============================
+Condition                   Signal low             Holds back the refill when
+==========================  =====================  ============================
+controller stage full       ``ar_stage_room``,     not ``ctrl_untaken`` and,
+(forwarded head)            ``aw_stage_room``      for AW, ``w_held`` or not
+                                                   ``worder_withheld``
+first W beat or             ``aw_valid``           ``w_held`` and not
+disposition room missing                           ``w_withheld``
+write-order queue full      ``worder_room``        ``w_held``
+(forwarded head)
+ID at its limit             ``ar_seq_room``,       not ``untaken``, not
+                            ``aw_seq_room``        ``ctrl_untaken`` and, for
+                                                   AW, not ``w_withheld``
+local responder full        ``r_local_room``,      as the ID limit, and the
+(refused head)              ``b_local_room``       responder's ``waiting``
+==========================  =====================  ============================
+
+``w_held`` is ``ddr.wvalid`` and not ``ddr.wready``. ``w_withheld`` comes
+from the port and is its ``wready`` high and ``wvalid`` low with no unclaimed
+W beat in the port (W beat balance not positive), so some write of the port
+waits for W that the initiator does not send. ``untaken`` is RVALID and not
+RREADY at the port for an AR head, BVALID and not BREADY for an AW head.
+``ctrl_untaken`` (``r_ctrl_untaken`` for AR heads, ``b_ctrl_untaken`` for
+AW heads) comes from ow_share_resp and is set when the head of the
+controller response stage is routed to a port whose output holds an
+untaken beat, so it covers both ports. ``worder_withheld`` is set when the
+head of the write-order queue is a mission fragment whose port has
+``w_withheld``. The stage rooms are the registered ``in_ready`` of the
+controller stages in ow_share_req.
+``waiting`` of a local responder is its slots full and no answer active,
+so every slot waits for earlier responses of its ID or for the W beats of a
+refused write.
+
+Under W backpressure the three W registers of a port hold beats of fragments
+already granted, so the next head has no W beat of its own (``aw_valid``
+low) although its initiator keeps WVALID high. Such a head still holds back
+the refill while the controller holds a W beat. The condition on ``w_held``
+for the write-order queue and the missing beat keeps an initiator that holds
+back W from starving the BIST through the other port, whose beats and heads
+then wait behind its granted fragment while the controller's W channel is
+empty. A controller may also keep AWREADY low until it has the W beats of
+earlier writes, so a full AW stage behind held back W counts as the
+initiator's hold. A port that leaves R or B untaken stops that controller
+channel for every source (section 11), and the controller's request queue
+then fills, so ``ctrl_untaken`` exempts the heads of both ports. The
+alternation rule counts only heads that take part in arbitration.
+
+The port's ``wvalid``, ``rready`` and ``bready`` and the controller's
+``wready`` reach the refill select through a few gates, alongside the path
+of ``wready`` through the W beat gain. ``ctrl_untaken`` adds the route
+decode of the registered response head, and ``worder_withheld`` a 2-way
+select by the registered queue head. The other terms come from flops or
+from a compare of the registered W beat balance.
 
 A BIST grant needs a whole token, which the grant logic reads as a non-zero
 integer part of the registered level. When the level is below two tokens and
@@ -629,81 +675,109 @@ Test                      Case
 The window and bucket tests of ``test_share_win`` are listed in the table
 below.
 
-===========================  ===================================================
-Test                         Case
-===========================  ===================================================
-``firewall_order``           one window, 120 bursts of IDs 3 and 7 from both
-                             ports inside and outside it, DECERR with zero data
-                             in per-ID order, VIOL_COUNT per refused fragment,
-                             every violation address a refused fragment
-``commit_mid_write``         a 64-beat write with slow W beats, window committed
-                             over its row after three fragments, later
-                             fragments refused, their W beats dropped, DECERR
-``drain_counts``             mission traffic with 60 to 160 cycles of latency,
-                             two commits adding windows, drain end against the
-                             fragments forwarded before each commit, then a
-                             commit that only removes a window
-``hold_release``             window shrunk with BIST reads in flight, BIST write
-                             into the held rows granted, mission read of them
-                             refused, release only with the engine idle
-``hold_per_window``          two held windows, the one not busy released after
-                             one cycle while the busy one stays held until its
-                             busy bit clears, every hold kept through a soft
-                             reset until ``soft_reset_busy`` ends
-``bist_outside``             BIST read and write outside the windows, then a
-                             BIST read into a draining window, each fatal with
-                             ERROR 8 and not forwarded, soft reset recovery
-``share_saturated``          share 32, both ports and the BIST saturating, BIST
-                             fraction of the data beats in every 4,096-cycle
-                             window (steps of 512)
-``share_stalled``            as ``share_saturated`` with AR, AW, W, R and B
-                             stalled independently (ready or valid 80%, 75%,
-                             85%, 80% and 70% of cycles)
-``share_unlimited_queue``    as ``share_stalled`` with no controller queue
-                             limit, R and B returned in half the cycles, four
-                             IDs a port, so the ports sit at their ID limits
-``share_untaken_responses``  a port with 80 reads of one ID and RREADY low,
-                             BIST writes granted at least 500 times in 2,000
-                             cycles
-``bucket_wait_bound``        BIST saturating at share 255 and 32, three weight
-                             pairs, longest grant wait
-``window_moves``             twelve commits that move, shrink, remove and add
-                             windows under mission and BIST traffic, the BIST
-                             stopped when a hold blocks a commit
-``hold_after_soft_reset``    soft reset with 37 BIST writes at the controller,
-                             the removed window held until they return, a
-                             mission write to it refused before and forwarded
-                             after the release
-``bist_back_to_back``        share 255, no mission traffic, BIST reads then
-                             writes at least 0.9 grants a cycle on one channel
-``stage_commit_remap``       a BIST read taken on the activation edge of a set
-                             that moves its window, and one waiting in the stage
-                             across a commit, both granted with no fatal
-``stage_outside``            a head outside the BIST set with an inside request
-                             behind it, fatal with ERROR 8, neither sent,
-                             presented until the soft reset empties the stage
-``stage_soft_reset_full``    soft reset with the stage full and a fifth read
-                             offered in the pulse cycle, the staged reads never
-                             sent, the fifth not taken
-===========================  ===================================================
+==============================  ===================================================
+Test                            Case
+==============================  ===================================================
+``firewall_order``              one window, 120 bursts of IDs 3 and 7 from both
+                                ports inside and outside it, DECERR with zero data
+                                in per-ID order, VIOL_COUNT per refused fragment,
+                                every violation address a refused fragment
+``commit_mid_write``            a 64-beat write with slow W beats, window committed
+                                over its row after three fragments, later
+                                fragments refused, their W beats dropped, DECERR
+``drain_counts``                mission traffic with 60 to 160 cycles of latency,
+                                two commits adding windows, drain end against the
+                                fragments forwarded before each commit, then a
+                                commit that only removes a window
+``hold_release``                window shrunk with BIST reads in flight, BIST write
+                                into the held rows granted, mission read of them
+                                refused, release only with the engine idle
+``hold_per_window``             two held windows, the one not busy released after
+                                one cycle while the busy one stays held until its
+                                busy bit clears, every hold kept through a soft
+                                reset until ``soft_reset_busy`` ends
+``bist_outside``                BIST read and write outside the windows, then a
+                                BIST read into a draining window, each fatal with
+                                ERROR 8 and not forwarded, soft reset recovery
+``share_saturated``             share 32, both ports and the BIST saturating, BIST
+                                fraction of the data beats in every 4,096-cycle
+                                window (steps of 512)
+``share_stalled``               as ``share_saturated`` with AR, AW, W, R and B
+                                stalled independently (ready or valid 80%, 75%,
+                                85%, 80% and 70% of cycles)
+``share_unlimited_queue``       as ``share_stalled`` with no controller queue
+                                limit, R and B returned in half the cycles, four
+                                IDs a port, so the ports sit at their ID limits
+``share_untaken_responses``     a port with 80 reads of one ID and RREADY low,
+                                BIST writes granted at least 500 times in 2,000
+                                cycles
+``share_write_backpressure``    share 32, both ports writing only with WVALID
+                                always high, bursts of 1 or 2 beats or up to 64,
+                                AW, W and B stalled 20% of cycles, BIST fraction
+                                as in ``share_saturated``
+``share_withheld_write_data``   a port that sends one W beat of a 16-beat write
+                                and holds back the rest while the other port
+                                writes at full rate, BIST reads granted at least
+                                500 times in 2,000 cycles
+``share_withheld_stage_full``   a port that sends one W beat of a 2-beat write,
+                                a controller that takes no AW before the W beats
+                                of earlier AWs, the other port's 1-beat writes
+                                filling the AW stage, BIST reads granted at least
+                                500 times in 2,000 cycles
+``share_untaken_other_port``    a port with 8 reads and RREADY low, the other
+                                port saturating AR on 16 IDs with a controller
+                                queue of 32, BIST writes granted at least 500
+                                times in 2,000 cycles
+``share_limit_first_beat``      a 2-beat write at its ID limit with its first W
+                                beat in the port and WVALID then low, at most
+                                eight BIST reads granted while it waits
+``share_local_waiting``         refused reads behind a read of their ID with 900
+                                cycles of latency, at most eight BIST reads
+                                granted while they wait
+``bucket_wait_bound``           BIST saturating at share 255 and 32, three weight
+                                pairs, longest grant wait
+``window_moves``                twelve commits that move, shrink, remove and add
+                                windows under mission and BIST traffic, the BIST
+                                stopped when a hold blocks a commit
+``hold_after_soft_reset``       soft reset with 37 BIST writes at the controller,
+                                the removed window held until they return, a
+                                mission write to it refused before and forwarded
+                                after the release
+``bist_back_to_back``           share 255, no mission traffic, BIST reads then
+                                writes at least 0.9 grants a cycle on one channel
+``stage_commit_remap``          a BIST read taken on the activation edge of a set
+                                that moves its window, and one waiting in the stage
+                                across a commit, both granted with no fatal
+``stage_outside``               a head outside the BIST set with an inside request
+                                behind it, fatal with ERROR 8, neither sent,
+                                presented until the soft reset empties the stage
+``stage_soft_reset_full``       soft reset with the stage full and a fifth read
+                                offered in the pulse cycle, the staged reads never
+                                sent, the fifth not taken
+==============================  ===================================================
 
 The BIST fraction and the longest grant waits of these tests, measured by
 the runner of ``make test`` (``dv/run.py``) on the share tests with seed 1,
 are listed in the table below. Waits are in counted cycles of the interface
 specification, section 10.3.
 
-=========================  ================  =====  ======  =====  ======
-Test                       BIST fraction     TM AR  CPU AR  TM AW  CPU AW
-=========================  ================  =====  ======  =====  ======
-``share_saturated``        12.45% to 12.54%  4      4       1      1
-``share_stalled``          12.44% to 12.60%  4      4       3      3
-``share_unlimited_queue``  12.26% to 12.67%  4      3       2      2
-``bucket_wait_bound``      not measured      10     10      10     10
-=========================  ================  =====  ======  =====  ======
+============================  ================  =====  ======  =====  ======
+Test                          BIST fraction     TM AR  CPU AR  TM AW  CPU AW
+============================  ================  =====  ======  =====  ======
+``share_saturated``           12.45% to 12.54%  4      4       1      1
+``share_stalled``             12.44% to 12.60%  4      4       3      3
+``share_unlimited_queue``     12.26% to 12.67%  4      3       2      2
+``share_write_backpressure``  12.45% to 12.54%  none   none    3      2
+``bucket_wait_bound``         not measured      10     10      10     10
+============================  ================  =====  ======  =====  ======
 
 In the same run ``bist_back_to_back`` gave 0.997 BIST AR grants a cycle and
 0.999 BIST AW grants a cycle, and ``share_untaken_responses`` gave 1,070
-BIST writes in 2,000 cycles.
+BIST writes in 2,000 cycles. ``share_withheld_write_data`` gave 1,074 BIST
+reads, ``share_withheld_stage_full`` 1,073 BIST reads and
+``share_untaken_other_port`` 1,070 BIST writes in 2,000 cycles.
+``share_local_waiting`` granted 3 BIST reads while the refused reads waited.
+Run alone, ``share_limit_first_beat`` granted 8 BIST reads in 600 cycles.
 
 In ``drain_counts`` the drains ended 3 cycles after the controller
 returned the last fragment forwarded before the commit.
@@ -720,9 +794,10 @@ Test                      TM AR  CPU AR  TM AW  CPU AW
 
 The traffic manager sends no reads in ``delayed_write_data``.
 
-The formal harnesses of the firewall and the bucket were written for the
-unit before the BIST request stage and the per-window release, and have not
-been run against this version.
+On this version the bucket proof (tasks prove and pdr), the firewall proof,
+the four wait_arb and six route_merge tasks of the ``formal`` target and the
+bounded wait and route proofs pass. The wait bound with windows and online BIST grants
+(``formal-online``) was not run.
 
 Before the BIST request stage was added, the unit alone, behind a flat
 wrapper that takes the map as an input and with the port delays of the
@@ -733,3 +808,6 @@ through the decode of a mission head, the window compare and the AW arbiter
 to the BIST AW ready. The BIST ready now comes from the stage's registered
 ready, and the BIST lane's decode, compare and remap end in the stage. This
 version has not been synthesized alone.
+``make synth`` of the whole ow_top with this version gave a worst setup
+slack of 795.2 ps at the slow corner before placement, on a path from the
+address map register to the write-order queue.

@@ -45,6 +45,7 @@ module ow_share
   mission_req_t [PORTS-1:0]                      aw_head;
   logic         [PORTS-1:0]                      aw_grant;
   dispose_t     [PORTS-1:0]                      aw_dispose;
+  logic         [PORTS-1:0]                      w_withheld;
   logic         [PORTS-1:0]                      w_valid;
   logic         [PORTS-1:0]                      w_ready;
   mission_w_t   [PORTS-1:0]                      w_beat;
@@ -71,6 +72,7 @@ module ow_share
       .aw_head      (aw_head[PORT_TM]),
       .aw_grant     (aw_grant[PORT_TM]),
       .aw_dispose   (aw_dispose[PORT_TM]),
+      .w_withheld   (w_withheld[PORT_TM]),
       .w_valid      (w_valid[PORT_TM]),
       .w_ready      (w_ready[PORT_TM]),
       .w_beat       (w_beat[PORT_TM]),
@@ -98,6 +100,7 @@ module ow_share
       .aw_head      (aw_head[PORT_CPU]),
       .aw_grant     (aw_grant[PORT_CPU]),
       .aw_dispose   (aw_dispose[PORT_CPU]),
+      .w_withheld   (w_withheld[PORT_CPU]),
       .w_valid      (w_valid[PORT_CPU]),
       .w_ready      (w_ready[PORT_CPU]),
       .w_beat       (w_beat[PORT_CPU]),
@@ -257,6 +260,9 @@ module ow_share
   logic                 ar_last_bist;
   logic     [PORTS-1:0] ar_seq_room;
   logic     [PORTS-1:0] r_local_room;
+  logic     [PORTS-1:0] r_local_waiting;
+  logic                 r_ctrl_untaken;
+  logic                 ar_stage_room;
   ddr_req_t             ddr_ar;
   logic                 ddr_ar_valid;
 
@@ -285,6 +291,7 @@ module ow_share
       .ddr_valid      (ddr_ar_valid),
       .ddr_ready      (ddr.arready),
       .ddr_req        (ddr_ar),
+      .stage_room     (ar_stage_room),
       .bist_request   (ar_bist_eligible),
       .mission_request(ar_request),
       .last_bist      (ar_last_bist)
@@ -313,6 +320,9 @@ module ow_share
   logic                                            aw_last_bist;
   logic     [         PORTS-1:0]                   aw_seq_room;
   logic     [         PORTS-1:0]                   b_local_room;
+  logic     [         PORTS-1:0]                   b_local_waiting;
+  logic                                            b_ctrl_untaken;
+  logic                                            aw_stage_room;
   logic     [         PORTS-1:0][LOCAL_SLOT_W-1:0] b_free_slot;
   ddr_req_t                                        ddr_aw;
   logic                                            ddr_aw_valid;
@@ -348,6 +358,7 @@ module ow_share
       .ddr_valid      (ddr_aw_valid),
       .ddr_ready      (ddr.awready),
       .ddr_req        (ddr_aw),
+      .stage_room     (aw_stage_room),
       .bist_request   (aw_bist_eligible),
       .mission_request(aw_request),
       .last_bist      (aw_last_bist)
@@ -374,6 +385,9 @@ module ow_share
 
   logic        ddr_w_valid;
   ddr_w_t      ddr_w;
+  logic        worder_head_valid;
+  worder_tag_t worder_head_tag;
+  logic        worder_withheld;
 
   always_comb begin
     worder_tag = SRC_BIST;
@@ -401,9 +415,16 @@ module ow_share
       .ddr_valid  (ddr_w_valid),
       .ddr_ready  (ddr.wready),
       .ddr_beat   (ddr_w),
+      .head_valid (worder_head_valid),
+      .head_tag   (worder_head_tag),
       .order_count(worder_count),
       .bist_count (bist_data_count)
   );
+
+  // W beats owed next by an initiator that holds them back
+  assign worder_withheld = worder_head_valid
+      && (((worder_head_tag == SRC_TM) && w_withheld[PORT_TM])
+      || ((worder_head_tag == SRC_CPU) && w_withheld[PORT_CPU]));
 
   assign ddr.wvalid = ddr_w_valid && rst_n;
   assign ddr.wdata  = ddr_w.data;
@@ -458,6 +479,10 @@ module ow_share
       .refuse_resp           (refuse_resp),
       .r_local_room          (r_local_room),
       .b_local_room          (b_local_room),
+      .r_local_waiting       (r_local_waiting),
+      .b_local_waiting       (b_local_waiting),
+      .r_ctrl_untaken        (r_ctrl_untaken),
+      .b_ctrl_untaken        (b_ctrl_untaken),
       .b_free_slot           (b_free_slot),
       .local_w_done          (local_w_done),
       .local_w_slot          (local_w_slot),
@@ -559,14 +584,24 @@ module ow_share
       .fwdec               (fwdec),
       .ar_valid            (ar_valid),
       .ar_head             (ar_head),
+      .aw_present          (aw_present),
       .aw_valid            (aw_valid),
       .aw_head             (aw_head),
       .ar_seq_room         (ar_seq_room),
       .aw_seq_room         (aw_seq_room),
       .r_local_room        (r_local_room),
       .b_local_room        (b_local_room),
+      .r_local_waiting     (r_local_waiting),
+      .b_local_waiting     (b_local_waiting),
       .r_untaken           (r_untaken),
       .b_untaken           (b_untaken),
+      .r_ctrl_untaken      (r_ctrl_untaken),
+      .b_ctrl_untaken      (b_ctrl_untaken),
+      .w_withheld          (w_withheld),
+      .worder_room         (worder_room),
+      .worder_withheld     (worder_withheld),
+      .ar_stage_room       (ar_stage_room),
+      .aw_stage_room       (aw_stage_room),
       .ar_refuse           (ar_refuse),
       .aw_refuse           (aw_refuse),
       .ar_forward_grant    (ar_forward_grant),
@@ -601,6 +636,7 @@ module ow_share
       .bist_aw_allowed     (bist_aw_allowed),
       .bist_outstanding    (bist_outstanding),
       .ddr_w_beat          (ddr.wvalid && ddr.wready),
+      .ddr_w_held          (ddr.wvalid && !ddr.wready),
       .ddr_r_beat          (ddr.rvalid && ddr.rready),
       .violation_count     (violation_count),
       .violation_addr      (violation_addr),

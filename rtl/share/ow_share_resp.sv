@@ -46,6 +46,10 @@ module ow_share_resp
     input  logic         [      1:0]                                      refuse_resp,
     output logic         [PORTS-1:0]                                      r_local_room,
     output logic         [PORTS-1:0]                                      b_local_room,
+    output logic         [PORTS-1:0]                                      r_local_waiting,
+    output logic         [PORTS-1:0]                                      b_local_waiting,
+    output logic                                                          r_ctrl_untaken,
+    output logic                                                          b_ctrl_untaken,
     output logic         [PORTS-1:0][LOCAL_SLOT_W-1:0]                    b_free_slot,
     input  logic         [PORTS-1:0]                                      local_w_done,
     input  logic         [PORTS-1:0][LOCAL_SLOT_W-1:0]                    local_w_slot,
@@ -100,6 +104,9 @@ module ow_share_resp
       .stray           (r_stray)
   );
 
+  // Controller head stopped by a port beat the initiator leaves untaken
+  assign r_ctrl_untaken = |(r_route_valid & ~r_route_ready & r_valid & ~r_ready);
+
   for (genvar p = 0; p < PORTS; p++) begin : g_r_local
     logic [LOCAL_SLOT_W-1:0] r_free_slot_unused;
 
@@ -116,6 +123,7 @@ module ow_share_resp
         .accept_last  (ar_head[p].last_fragment),
         .accept_resp  (refuse_resp),
         .room         (r_local_room[p]),
+        .waiting      (r_local_waiting[p]),
         .free_slot    (r_free_slot_unused),
         .w_done       (1'b0),
         .w_done_slot  ('0),
@@ -166,6 +174,8 @@ module ow_share_resp
       .stray           (b_stray)
   );
 
+  assign b_ctrl_untaken = |(b_route_valid & ~b_route_ready & b_valid & ~b_ready);
+
   for (genvar p = 0; p < PORTS; p++) begin : g_b_local
     logic unused_last;
     logic unused_data;
@@ -183,6 +193,7 @@ module ow_share_resp
         .accept_last  (aw_head[p].last_fragment),
         .accept_resp  (refuse_resp),
         .room         (b_local_room[p]),
+        .waiting      (b_local_waiting[p]),
         .free_slot    (b_free_slot[p]),
         .w_done       (local_w_done[p]),
         .w_done_slot  (local_w_slot[p]),
