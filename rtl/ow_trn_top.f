@@ -5,6 +5,7 @@ rtl/trn/if/ow_trn_code_if.sv
 rtl/trn/if/ow_trn_drive_if.sv
 rtl/trn/if/ow_trn_epoch_if.sv
 rtl/trn/if/ow_trn_eye_if.sv
+rtl/trn/if/ow_trn_master_if.sv
 rtl/trn/if/ow_trn_op_if.sv
 rtl/trn/if/ow_trn_own_if.sv
 rtl/trn/if/ow_trn_read_if.sv

@@ -25,7 +25,8 @@ ow_trn_codes          arbiter, lane checks, dropped steps, override spacing,
                       applied monitor
 ow_trn_codes_pkg      code sources, lane compare
 ow_trn_codes_out      two-slot output buffer with the source of each code
-ow_trn_codes_store    master copy of the seven code kinds, register read
+ow_trn_codes_store    master copy of the seven code kinds, register read,
+                      rank read for the sequencer
 ow_trn_codes_record   eye edges (ow_ram_1r1w) and fail masks, register reads
 ====================  =======================================================
 
@@ -45,6 +46,8 @@ applied    modp.  ow_trn_code_if.source     valid in each cycle of a transfer,
                                             ready not read
 record     modp.  ow_trn_record_if.sink     edges, fail masks and their clear
 access     modp.  ow_trn_access_if.codes    register reads
+master     modp.  ow_trn_master_if.codes    every code of one rank, to the
+                                            sequencer
 =========  =====  ========================  ===================================
 
 2 Arbiter and output register
@@ -124,6 +127,9 @@ writes nothing (the bound checker reports it). A register read selects the
 entry with an AND-OR over the entries, so no index runs past an array end,
 and registers the value. ``access.code_value`` follows CODE_SEL and every
 transfer one cycle later, and reads 0 for kind 7 or an index out of range.
+The rank read gives the sequencer every byte code and deskew of the rank on
+``master.rank``. It is a multiplexer over the flops with no register, so a
+transfer shows on it in the next cycle.
 
 4 Edges and fail masks
 ======================

@@ -16,7 +16,8 @@ module ow_trn_codes
     ow_trn_code_if.source  phy,
     ow_trn_code_if.source  applied,
     ow_trn_record_if.sink  record,
-    ow_trn_access_if.codes access
+    ow_trn_access_if.codes access,
+    ow_trn_master_if.codes master
 );
 
   // ==========================================================================
@@ -189,14 +190,17 @@ module ow_trn_codes
   // Master copy
   // ==========================================================================
   ow_trn_codes_store u_store (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .write     (accepted),
-      .code      (phy.code),
-      .read_rank (access.code_rank),
-      .read_kind (access.code_kind),
-      .read_index(access.code_index),
-      .read_value(access.code_value)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write       (accepted),
+      .code        (phy.code),
+      .read_rank   (access.code_rank),
+      .read_kind   (access.code_kind),
+      .read_index  (access.code_index),
+      .read_value  (access.code_value),
+      .rank_select (master.rank),
+      .rank_codes  (master.byte_code),
+      .rank_deskews(master.deskew)
   );
 
   // ==========================================================================

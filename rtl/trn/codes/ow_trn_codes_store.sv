@@ -4,7 +4,9 @@
 
 module ow_trn_codes_store
   import ow_trn_pkg::*;
-(
+#(
+    parameter int unsigned BYTE_KINDS = 5
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,7 +18,12 @@ module ow_trn_codes_store
     input  logic       [      RANK_W-1:0] read_rank,
     input  code_kind_e                    read_kind,
     input  logic       [CODE_INDEX_W-1:0] read_index,
-    output logic       [      CODE_W-1:0] read_value
+    output logic       [      CODE_W-1:0] read_value,
+
+    // Codes of one rank for the sequencer
+    input  logic [    RANK_W-1:0]                          rank_select,
+    output logic [BYTE_KINDS-1:0][BYTES-1:0][  CODE_W-1:0] rank_codes,
+    output logic [           1:0][ BITS-1:0][DESKEW_W-1:0] rank_deskews
 );
 
   // ==========================================================================
@@ -142,6 +149,21 @@ module ow_trn_codes_store
     end else begin
       read_value <= read_next;
     end
+  end
+
+  // ==========================================================================
+  // Rank read
+  // ==========================================================================
+  always_comb begin
+    for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
+      rank_codes[CODE_WL][byte_index]      = CODE_W'(wl_code[rank_select][byte_index]);
+      rank_codes[CODE_GATE][byte_index]    = CODE_W'(gate_code[rank_select][byte_index]);
+      rank_codes[CODE_RD_DQS][byte_index]  = CODE_W'(rd_dqs_code[rank_select][byte_index]);
+      rank_codes[CODE_WR_DQ][byte_index]   = CODE_W'(wr_dq_code[rank_select][byte_index]);
+      rank_codes[CODE_RD_VREF][byte_index] = CODE_W'(rd_vref_code[rank_select][byte_index]);
+    end
+    rank_deskews[0] = rd_deskew_code[rank_select];
+    rank_deskews[1] = wr_deskew_code[rank_select];
   end
 
 endmodule

@@ -123,6 +123,7 @@ module ow_trn_top
   ow_trn_code_if code_override ();
   ow_trn_code_if code_phy ();
   ow_trn_code_if code_applied ();
+  ow_trn_master_if master ();
 
   // ==========================================================================
   // DFI fields by phase
@@ -319,7 +320,8 @@ module ow_trn_top
       .phy     (code_phy.source),
       .applied (code_applied.source),
       .record  (record.sink),
-      .access  (access.codes)
+      .access  (access.codes),
+      .master  (master.codes)
   );
 
 endmodule
