@@ -50,7 +50,6 @@ Kind      Item                                Reason
 test      trn_track_write                     The write sample points reach 3 taps from the moving center, against the target of 2. A window moves a byte only when one of its probes fails, and the probes sit GUARD taps inside the trained half eye, so the error grows to GUARD plus the sampling jitter and the deskew residue of the bit before the rank's next window corrects it. The test runs a fifth of the target's length.
 target    Write tracking                      ``make trn-full`` (trn_track_write_full, 600,000 cycles, two ranks, 1 tap per 50,000 cycles) measures a worst write sample point of 3 taps in 1,091 of 5,452 samples, against the target of 2, with windows of 92 cycles taking 0.74% of the cycles and no mission error. Two settings were tried: GUARD 4 left 4 taps and GUARD 1, now the reset value, leaves 3.
 weakness  Window length margin                A tracking window takes 92 cycles from the grant to the release against the bound of 96, with the PHY model's read latency of 8 cycles. The specification allows the PHY a read latency of up to 30 cycles, and each cycle of latency lengthens the window by one, so a PHY slower than about 12 cycles makes the window longer than 96 cycles. No window test runs at a longer latency.
-weakness  Restore of a failing lane           A lane that fails a step gets back the codes that the sequencer itself last wrote for it (zero after reset). A code changed since by a software override or a tracking step is not known to the sequencer, so the lane returns to the older value. The write-leveling cycle select takes its base from the same copy when write leveling is not part of the run.
 weakness  Probe codes found by value          The tracker has no signal that a window is active, so it tells the window's probe codes from overrides by their value. A write DQ override equal to a probe of the window's rank is held back until a window result of that rank follows, or taken as an override after 256 cycles or a change of window rank. It is lost if a window of that rank ends within those 256 cycles.
 weakness  Epoch width                         The code epoch is two bits wide. It is exact only under the specification's spacing of read-code overrides of at least 36 cycles. Four overrides of one byte within one read round trip could let one old burst vote once.
 weakness  Read tracking without reads         Two window reads per interval follow read drift of about one tap per 197,000 cycles at the default settings with two ranks, so the read-tracking target needs mission reads (at least one burst per 16 cycles to each tracked rank, as the specification states). trn_drift_idle_windows shows the windows keeping reads centered with no mission traffic at an interval of 2,048 cycles and a threshold of 2, not at the defaults.

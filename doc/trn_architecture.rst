@@ -116,9 +116,9 @@ for the eye unit's vote of all N results before the next point. The eye unit
 keeps per-bit failing-result counters, votes each bit per point, tracks the
 widest passing run per bit (or the first edge per byte), and at the end of
 the sweep gives edges, centers, deskews and widths computed by shifts. A lane
-that fails a step gets back its codes from before the step, is recorded in
-the fail mask of its rank and step and is left out of later sweeps, and the
-run goes on.
+that fails a step gets back the codes that the master copy held when the
+step began, is recorded in the fail mask of its rank and step and is left
+out of later sweeps, and the run goes on.
 
 Refresh is owed to each rank while the block owns the DFI. The sequencer
 keeps a debt per rank from one interval timer, refreshes ranks in normal

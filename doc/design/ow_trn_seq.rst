@@ -31,9 +31,9 @@ ow_trn_seq_step        step procedures, DRAM mode of the rank, sweep
 ow_trn_seq_results     bit scan of eye results, edge records, fail verdicts,
                        deskew values, lanes at a step's start, cycle-select
                        candidates
-ow_trn_seq_shadow      RAM of the codes and deskews a failing lane returns
-                       to, loaded at a step's start (inside the results
-                       module)
+ow_trn_seq_shadow      codes and deskews a failing lane returns to, copied
+                       from the master copy at a step's start (inside the
+                       results module)
 ow_trn_seq_sweep       point loop, mode entry and exit lists, refresh passes,
                        row open and close
 ow_trn_seq_refresh     tREFI timer and the refresh debt of every rank
@@ -46,7 +46,8 @@ ow_trn_seq_pkg         jobs, services, commands, DRAM modes, mode-register
 =====================  ======================================================
 
 The ports of ow_trn_seq are listed in the table below. The module header is
-the binding one of the block with one port added, ``applied`` (section 5).
+the binding one of the block with two ports added, ``applied`` (section 5)
+and ``master`` (section 3.2).
 
 =======  =====  =========================  ===================================
 Port     Dir    Type                       Description
@@ -62,6 +63,7 @@ sweep    modp.  ow_trn_code_if.source      sweep, probe and result codes
 record   modp.  ow_trn_record_if.source    edges, fail masks, clear
 window   modp.  ow_trn_window_if.seq       probes, decisions, trained halves
 applied  modp.  ow_trn_code_if.monitor     codes as the PHY takes them
+master   modp.  ow_trn_master_if.seq       master copy of one rank's codes
 =======  =====  =========================  ===================================
 
 2 Run control
@@ -139,20 +141,24 @@ recorded for found bits only. A byte fails when it has no kept bit. Fail
 masks go to ``record`` with the rank and step, and the failed lanes join
 the skip masks of the rank.
 
-A lane that fails keeps the codes it had before the step. The sequencer
-cannot read the code store, so it keeps its own shadow of every result it
-wrote: the byte codes (WL, gate, read DQS, write DQ and read Vref) and the
-read and write deskews of every rank. The shadow is one 128 × 64 RAM
-(ow_ram_1r1w, one register-file macro), written with zeros after reset
-like the store, in 128 cycles. When a step begins, the words of its byte
-kind, of the write DQ delays and of its deskews are read into registers
-(12 cycles). The result jobs write the shadow value to a failing lane and
-the new value to the others, and the same values go back into the RAM (two
-words for a byte kind, eight for the deskews). A phase of a step waits while
-the shadow is busy. A WL_CYCLE failure also restores the byte's write DQ
-delay and write deskews. Codes changed by tracking or by software are not
-in the shadow, so a lane failing its first step after such a change returns
-to the value the sequencer last wrote.
+A lane that fails keeps the codes it had before the step. The code store
+gives the sequencer every code of one rank (``master``, the rank of the
+run) as a multiplexer over its flops. When a step begins, the shadow waits
+until the emitter has settled, so every code of the earlier steps has been
+taken by the PHY, and then copies the rank's codes of the step's byte kind,
+its read DQS or write DQ delays and its read or write deskews into
+registers. Overrides are refused and tracking leaves a rank alone while it
+is trained, so these are the values the PHY holds, including those set by an
+override, a tracking step or an aborted sweep. A phase of a step waits while
+the shadow is busy. The result jobs write the shadow value to a failing lane
+and the new value to the others. The final eye of a Vref step takes no new
+copy. A byte that fails a Vref scan gets back its read Vref and its read DQS
+or write DQ delay, which the scan's eye sweeps moved, and is skipped by the
+final eye. A failed write scan fails every unskipped byte, so its final eye
+transfers no code. A byte that fails the final read eye also gets back its
+read Vref. A WL_CYCLE failure also restores the byte's write DQ delay and
+write deskews, and the cycle select starts from the leveled codes in the
+copy.
 
 4 Sweeps and refresh
 ====================

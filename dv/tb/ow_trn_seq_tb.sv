@@ -170,6 +170,7 @@ module ow_trn_seq_tb
   ow_trn_code_if applied ();
   ow_trn_record_if record ();
   ow_trn_window_if window ();
+  ow_trn_master_if master ();
 
   // ==========================================================================
   // Configuration
@@ -369,7 +370,23 @@ module ow_trn_seq_tb
       .sweep (sweep.source),
       .record(record.source),
       .window(window.seq),
-      .applied(applied.monitor)
+      .applied(applied.monitor),
+      .master(master.seq)
+  );
+
+  // Master copy of the codes the PHY took, from every source
+  ow_trn_codes_store u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write       (applied.valid),
+      .code        (applied.code),
+      .read_rank   ('0),
+      .read_kind   (CODE_WL),
+      .read_index  ('0),
+      .read_value  (),
+      .rank_select (master.rank),
+      .rank_codes  (master.byte_code),
+      .rank_deskews(master.deskew)
   );
 
 endmodule

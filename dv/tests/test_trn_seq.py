@@ -96,12 +96,19 @@ class Channel:
         self.dead_read_bits = set()
         self.narrow_write_bits = set()
         self.dead_wl_bytes = set()
+        self.dead_gate_bytes = set()
+        self.read_vref_fail_bytes = set()
+        self.final_dead_read_bytes = set()
+        self.write_vref_fail = False
         self.cycle_fail_bytes = set()
         self.clipped_read_bits = set()
+        self.final_eyes_differ = False   # a Vref step's final eye differs from the eye step's
         self.eyes = {}
 
-    def eye(self, write, final, rng_seed):
-        key = (write, final)
+    def eye(self, write, final, rng_seed, vref_step=False):
+        vref_step = vref_step and self.final_eyes_differ
+        key = (write, final, vref_step)
+        rng_seed += 8 * vref_step
         if key not in self.eyes:
             rng = random.Random(rng_seed)
             left = [rng.randrange(10, 40) for _ in range(BITS)]
@@ -648,9 +655,10 @@ class Env:
         if self.vref_due is not None and cycle >= self.vref_due:
             self.vref_due = None
             channel = self.channels[int(dut.run_rank.value)]
-            dut.eye_vref_byte_found.value = (1 << BYTES) - 1
+            dut.eye_vref_byte_found.value = sum(1 << byte for byte in range(BYTES)
+                                                if byte not in channel.read_vref_fail_bytes)
             dut.eye_vref_byte_choice.value = pack(channel.read_vref, VREF_W)
-            dut.eye_vref_rank_found.value = 1
+            dut.eye_vref_rank_found.value = int(not channel.write_vref_fail)
             dut.eye_vref_rank_choice.value = channel.write_vref
             dut.eye_vref_valid.value = 1
 
@@ -680,6 +688,7 @@ class Env:
             byte_found = [0 if byte in channel.dead_wl_bytes else 1 for byte in range(BYTES)]
         elif mode == SWEEP_GATE_EDGE:
             byte_code = channel.gate_fine if fine else channel.gate_coarse
+            byte_found = [0 if byte in channel.dead_gate_bytes else 1 for byte in range(BYTES)]
         elif mode == SWEEP_FIRST:
             byte_code = [sweep["base"][byte] + 128 * channel.cycle_select[byte]
                          for byte in range(BYTES)]
@@ -687,15 +696,21 @@ class Env:
         else:
             write = mode == SWEEP_WRITE_EYE
             final = sweep["step_log"] == self.eye_log
+            vref_step = sweep["step"] in (STEP_RD_VREF, STEP_WR_VREF)
             left, right, deskew, byte_code, halves = channel.eye(write, final, sweep["cycle"]
                                                                  if not final else
-                                                                 channel.rank * 2 + write)
+                                                                 channel.rank * 2 + write,
+                                                                 vref_step)
             left = list(left)
             right = list(right)
             clipped = [0] * BITS
             if not write:
                 for bit in channel.dead_read_bits:
                     found[bit] = 0
+                if final and sweep["step"] == STEP_RD_VREF:
+                    for byte in channel.final_dead_read_bytes:
+                        for bit in range(byte * 8, byte * 8 + 8):
+                            found[bit] = 0
                 for bit in channel.clipped_read_bits:
                     clipped[bit] = 1
             dut.eye_bit_clipped.value = pack(clipped, 1)
@@ -765,6 +780,16 @@ class Env:
         getattr(self.dut, name).value = value
         await FallingEdge(self.dut.clk)
         getattr(self.dut, name).value = 0
+
+    async def override(self, rank, kind, index, value):
+        """A code from another source, such as a software override, through the PHY."""
+        self.code_buffer.append((self.cycle, rank, kind, index, value))
+        self.store[(rank, kind, index)] = value
+        for _ in range(8):
+            await FallingEdge(self.dut.clk)
+            if not self.code_buffer:
+                return
+        self.error(f"override {(rank, kind, index, value)} not taken by the PHY")
 
     async def start_run(self, ranks, steps):
         self.prior = dict(self.store)
@@ -1368,8 +1393,10 @@ async def test_shadow_reset(dut):
     """Reset clears the shadow's current codes and deskews, which a finished read eye had set."""
     env = await new_env(dut, 91, bursts=4)
     steps = (1 << STEP_GATE) | (1 << STEP_RD_EYE)
-    await env.start_run(0x1, steps)
-    assert await env.wait_idle(100000), "run did not end"
+    # The second run's steps begin from the first run's codes
+    for _ in range(2):
+        await env.start_run(0x1, steps)
+        assert await env.wait_idle(100000), "run did not end"
     shadow = dut.u_seq.u_results.u_shadow
     if int(shadow.deskew_now.value) == 0 and int(shadow.codes_now.value) == 0:
         env.error("the run left no non-zero shadow value, so the check below would prove nothing")
@@ -1382,8 +1409,159 @@ async def test_shadow_reset(dut):
     env.resetting = False
     env.granted = 0
     await FallingEdge(dut.clk)
-    for name in ("codes_now", "write_dq_now", "deskew_now"):
+    for name in ("codes_now", "delay_now", "deskew_now"):
         value = int(getattr(shadow, name).value)
         if value != 0:
             env.error(f"shadow {name} {value:#x} in the first cycle after reset, not cleared")
+    env.finish()
+
+
+@cocotb.test()
+async def test_restore_master(dut):
+    """A failing byte returns to the code it had when the step began, set by an override
+    or left by an aborted sweep, and WL_CYCLE starts from the leveled codes the PHY holds."""
+    env = await new_env(dut, 101, bursts=4, phy_ready_rate=0.8)
+    channel = env.channels[0]
+    wl_gate = (1 << STEP_WL) | (1 << STEP_GATE)
+    gate_key = (0, CODE_GATE, 3)
+
+    # An override, then a GATE run aborted once its coarse sweep has moved the code
+    await env.override(*gate_key, 1500)
+    await env.start_run(0x1, 1 << STEP_GATE)
+    for _ in range(100000):
+        await FallingEdge(dut.clk)
+        moved = [code for code in env.codes if code[1:4] == gate_key]
+        if len(moved) >= 5:
+            break
+    await env.pulse("run_abort")
+    assert await env.wait_idle(20000), "aborted run did not end"
+    if int(dut.run_state.value) != STATE_ABORTED:
+        env.error(f"state {int(dut.run_state.value)}, expected ABORTED")
+    left = env.store[gate_key]
+    if left == 1500:
+        env.error("the aborted sweep did not move the gate code of byte 3")
+
+    # Byte 3 out of the gate's reach: it fails GATE and keeps the aborted sweep's point
+    channel.dead_gate_bytes = {3}
+    for expected in (left, 1603):
+        if expected == 1603:
+            await env.override(*gate_key, 1603)
+        env.fail_records = []
+        await env.start_run(0x1, wl_gate)
+        assert await env.wait_idle(TRAINING_TARGET), "WL and GATE run did not end"
+        if int(dut.run_state.value) != STATE_FAILED:
+            env.error(f"state {int(dut.run_state.value)}, expected FAILED")
+        if env.fail_records != [(0, STEP_GATE, 0, 1 << 3)]:
+            env.error(f"fail records {env.fail_records}")
+        if env.store[gate_key] != expected:
+            env.error(f"gate code of byte 3 {env.store[gate_key]}, expected {expected}, "
+                      f"its value when GATE began")
+        for byte in range(BYTES):
+            if byte != 3 and env.store[(0, CODE_GATE, byte)] != channel.gate_fine[byte]:
+                env.error(f"gate code of byte {byte} {env.store[(0, CODE_GATE, byte)]}")
+
+    # An override of a leveled code, then WL_CYCLE alone: its candidates start there
+    await env.override(0, CODE_WL, 2, channel.wl_fine[2] + 7)
+    env.sweeps = []
+    await env.start_run(0x1, 1 << STEP_WL_CYCLE)
+    assert await env.wait_idle(TRAINING_TARGET), "WL_CYCLE run did not end"
+    cycle = [sweep for sweep in env.sweeps if sweep["mode"] == SWEEP_FIRST]
+    if len(cycle) != 1:
+        env.error(f"{len(cycle)} cycle-select sweeps")
+    else:
+        base = cycle[0]["base"]
+        leveled = [env.prior[(0, CODE_WL, byte)] for byte in range(BYTES)]
+        if base != leveled:
+            env.error(f"cycle select from {base}, the PHY held {leveled}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_read_vref_restore(dut):
+    """A byte failing the read Vref scan keeps its read Vref and its read DQS code and is left
+    out of the final eye; a byte failing the final eye gets its Vref back."""
+    env = await new_env(dut, 102, bursts=4, read_vref=(20, 3, 4))
+    channel = env.channels[0]
+    channel.read_vref_fail_bytes = {4}
+    channel.final_dead_read_bytes = {6}
+    for byte in range(BYTES):
+        await env.override(0, CODE_RD_VREF, byte, 32)
+    steps = (1 << STEP_RD_EYE) | (1 << STEP_RD_VREF)
+    await env.start_run(0x1, steps)
+    assert await env.wait_idle(TRAINING_TARGET), "run did not end"
+    if int(dut.run_state.value) != STATE_FAILED:
+        env.error(f"state {int(dut.run_state.value)}, expected FAILED")
+    expected = {(0, STEP_RD_VREF, 0, 1 << 4), (0, STEP_RD_VREF, 0xFF << 48, 1 << 6)}
+    if set(env.fail_records) != expected:
+        env.error(f"fail records {env.fail_records}, expected {expected}")
+    eyes = [sweep for sweep in env.sweeps if sweep["mode"] == SWEEP_READ_EYE and
+            sweep["step_log"] == env.eye_log]
+    if len(eyes) != 2:
+        env.error(f"{len(eyes)} read eyes at EYE_STEP_LOG, expected RD_EYE and the final one")
+        env.finish()
+    first, final = eyes
+    if not (final["byte_skip"] >> 4) & 1:
+        env.error(f"final read eye skips {final['byte_skip']:#x}, not byte 4")
+    trained = first["results_given"][5]
+    for byte in (4, 6):
+        if env.store[(0, CODE_RD_VREF, byte)] != 32:
+            env.error(f"read Vref of byte {byte} {env.store[(0, CODE_RD_VREF, byte)]}, "
+                      f"expected 32, its value before RD_VREF")
+        if env.store[(0, CODE_RD_DQS, byte)] != trained[byte]:
+            env.error(f"read DQS code of byte {byte} {env.store[(0, CODE_RD_DQS, byte)]}, "
+                      f"expected {trained[byte]} of RD_EYE")
+    for byte in range(BYTES):
+        if byte not in (4, 6) and env.store[(0, CODE_RD_VREF, byte)] != channel.read_vref[byte]:
+            env.error(f"read Vref of byte {byte} {env.store[(0, CODE_RD_VREF, byte)]}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_vref_restore(dut):
+    """A failed write Vref scan fails every byte, which keep every write code of the step's
+    start, and the final write eye transfers no code, with and without WR_EYE in the run."""
+    env = await new_env(dut, 103, bursts=4, write_vref=(10, 0, 3, 4))
+    channel = env.channels[0]
+    channel.write_vref_fail = True
+    channel.final_eyes_differ = True
+    write_kinds = (CODE_WR_DQ, CODE_WR_DESKEW)
+    for steps in ((1 << STEP_WR_EYE) | (1 << STEP_WR_VREF), 1 << STEP_WR_VREF):
+        env.sweeps = []
+        env.fail_records = []
+        codes_before = len(env.codes)
+        begun = {}
+
+        def at_scan(env):
+            if "store" not in begun and env.sweep is not None and \
+                    env.sweep["step"] == STEP_WR_VREF:
+                begun["store"] = dict(env.store)
+
+        env.on_cycle = at_scan
+        await env.start_run(0x1, steps)
+        assert await env.wait_idle(TRAINING_TARGET), f"run of steps {steps:#x} did not end"
+        env.on_cycle = None
+        if int(dut.run_state.value) != STATE_FAILED:
+            env.error(f"steps {steps:#x}: state {int(dut.run_state.value)}, expected FAILED")
+        if env.fail_records != [(0, STEP_WR_VREF, 0, (1 << BYTES) - 1)]:
+            env.error(f"steps {steps:#x}: fail records {env.fail_records}")
+        if env.mr6[0] != MISSION_MR[6]:
+            env.error(f"steps {steps:#x}: MR6 {env.mr6[0]:#x} at the end")
+        final = [sweep for sweep in env.sweeps if sweep["mode"] == SWEEP_WRITE_EYE and
+                 sweep["step_log"] == env.eye_log and sweep["step"] == STEP_WR_VREF]
+        if len(final) != 1:
+            env.error(f"steps {steps:#x}: {len(final)} final write eyes")
+        else:
+            if final[0]["byte_skip"] != (1 << BYTES) - 1:
+                env.error(f"steps {steps:#x}: final write eye skips {final[0]['byte_skip']:#x}")
+            late = [code for code in env.codes[codes_before:]
+                    if code[0] >= final[0]["cycle"] and code[2] in write_kinds]
+            if late:
+                env.error(f"steps {steps:#x}: {len(late)} write codes from the final eye on, "
+                          f"first {late[0]}")
+        start = begun.get("store", {})
+        for key, value in env.store.items():
+            if key[0] == 0 and key[1] in write_kinds and start.get(key) != value:
+                env.error(f"steps {steps:#x}: code {key} {value}, expected {start.get(key)} "
+                          f"of the step's start")
+                break
     env.finish()

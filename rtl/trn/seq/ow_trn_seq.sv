@@ -17,7 +17,8 @@ module ow_trn_seq
     ow_trn_code_if.source   sweep,
     ow_trn_record_if.source record,
     ow_trn_window_if.seq    window,
-    ow_trn_code_if.monitor  applied
+    ow_trn_code_if.monitor  applied,
+    ow_trn_master_if.seq    master
 );
 
   localparam logic [PHYMSTR_TYPE_W-1:0] TYPE_TRAINING = PHYMSTR_TYPE_W'(3);
@@ -120,14 +121,10 @@ module ow_trn_seq
   logic        [     BYTES-1:0]               byte_pass;
   logic        [     BYTES-1:0]               byte_fail;
   logic                                       step_first;
-  logic        [  SHADOW_W-1:0]               shadow_kind_now;
+  code_kind_e                                 step_kind;
   logic                                       shadow_busy;
-  logic                                       shadow_write;
-  logic        [  SHADOW_W-1:0]               shadow_kind;
-  logic        [     BYTES-1:0]               shadow_mask;
   logic        [     BYTES-1:0][  CODE_W-1:0] shadow_now;
-  logic        [     BYTES-1:0][  CODE_W-1:0] shadow_write_dq;
-  logic                                       deskew_write;
+  logic        [     BYTES-1:0][  CODE_W-1:0] shadow_delay;
   logic        [     BYTES-1:0]               entry_byte_skip;
   logic        [      BITS-1:0]               entry_bits;
   logic        [      GATE_W:0]               cycle_points;
@@ -318,14 +315,10 @@ module ow_trn_seq
       .byte_pass         (byte_pass),
       .byte_fail         (byte_fail),
       .step_first        (step_first),
-      .shadow_kind_now   (shadow_kind_now),
+      .step_kind         (step_kind),
       .shadow_busy       (shadow_busy),
-      .shadow_write      (shadow_write),
-      .shadow_kind       (shadow_kind),
-      .shadow_mask       (shadow_mask),
       .shadow_now        (shadow_now),
-      .shadow_write_dq   (shadow_write_dq),
-      .deskew_write      (deskew_write),
+      .shadow_delay      (shadow_delay),
       .entry_byte_skip   (entry_byte_skip),
       .entry_bits        (entry_bits),
       .cycle_points      (cycle_points),
@@ -365,16 +358,12 @@ module ow_trn_seq
       .byte_pass      (byte_pass),
       .byte_fail      (byte_fail),
       .step_first     (step_first),
-      .shadow_kind_now(shadow_kind_now),
+      .step_kind      (step_kind),
+      .settled        (codes_settled),
       .shadow_busy    (shadow_busy),
-      .byte_write     (shadow_write),
-      .byte_kind      (shadow_kind),
-      .byte_mask      (shadow_mask),
-      .byte_data      (step_values),
+      .master         (master),
       .codes_now      (shadow_now),
-      .write_dq_now   (shadow_write_dq),
-      .deskew_write   (deskew_write),
-      .deskew_mask    (svc_job.code_mask),
+      .delay_now      (shadow_delay),
       .entry_byte_skip(entry_byte_skip),
       .entry_bits     (entry_bits),
       .cycle_points   (cycle_points),

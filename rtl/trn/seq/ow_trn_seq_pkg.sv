@@ -118,21 +118,6 @@ package ow_trn_seq_pkg;
     POINT_WRITE_READ = 2'd3
   } point_kind_e;
 
-  // ==========================================================================
-  // Byte codes kept in the shadow
-  // ==========================================================================
-  localparam int unsigned SHADOW_W = 3;
-
-  function automatic logic [SHADOW_W-1:0] shadow_index(input code_kind_e kind);
-    case (kind)
-      CODE_WL:     return SHADOW_W'(0);
-      CODE_GATE:   return SHADOW_W'(1);
-      CODE_RD_DQS: return SHADOW_W'(2);
-      CODE_WR_DQ:  return SHADOW_W'(3);
-      default:     return SHADOW_W'(4);
-    endcase
-  endfunction
-
   // Deskews written after a step: zero, the eye's or the old one for a
   // failing bit, zero or the old one of a failing byte
   localparam logic [1:0] BITS_ZERO = 2'd0;

@@ -44,20 +44,16 @@ module ow_trn_seq_results
     output logic [BYTES-1:0] byte_fail,
 
     // Shadow, lanes at a step's start and cycle-select candidates
-    input  logic                            step_first,       // first phase of a step
-    input  logic [SHADOW_W-1:0]             shadow_kind_now,  // byte kind of the step
-    output logic                            shadow_busy,
-    input  logic                            byte_write,
-    input  logic [SHADOW_W-1:0]             byte_kind,
-    input  logic [   BYTES-1:0]             byte_mask,
-    input  logic [   BYTES-1:0][CODE_W-1:0] byte_data,
-    output logic [   BYTES-1:0][CODE_W-1:0] codes_now,
-    output logic [   BYTES-1:0][CODE_W-1:0] write_dq_now,
-    input  logic                            deskew_write,
-    input  logic [    BITS-1:0]             deskew_mask,
-    output logic [   BYTES-1:0]             entry_byte_skip,
-    output logic [    BITS-1:0]             entry_bits,
-    output logic [    GATE_W:0]             cycle_points,
+    input  logic                                        step_first,       // first phase of a step
+    input  code_kind_e                                  step_kind,        // byte kind of the step
+    input  logic                                        settled,
+    output logic                                        shadow_busy,
+           ow_trn_master_if.seq                         master,
+    output logic                [BYTES-1:0][CODE_W-1:0] codes_now,
+    output logic                [BYTES-1:0][CODE_W-1:0] delay_now,
+    output logic                [BYTES-1:0]             entry_byte_skip,
+    output logic                [ BITS-1:0]             entry_bits,
+    output logic                [ GATE_W:0]             cycle_points,
 
     // Deskews written after a step
     input  logic [      1:0]               bits_mode,
@@ -79,23 +75,18 @@ module ow_trn_seq_results
   assign min_width  = write_eye ? cfg.write_min_width : cfg.read_min_width;
 
   ow_trn_seq_shadow u_shadow (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rank        (rank),
-      .load        (step_begin),
-      .load_kind   (shadow_kind_now),
-      .load_write  (write_eye),
-      .busy        (shadow_busy),
-      .byte_write  (byte_write),
-      .byte_kind   (byte_kind),
-      .byte_mask   (byte_mask),
-      .byte_data   (byte_data),
-      .codes_now   (codes_now),
-      .write_dq_now(write_dq_now),
-      .deskew_write(deskew_write),
-      .deskew_mask (deskew_mask),
-      .deskew_data (bit_values),
-      .deskew_now  (deskew_now)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rank      (rank),
+      .load      (step_begin),
+      .load_kind (step_kind),
+      .load_write(write_eye),
+      .settled   (settled),
+      .busy      (shadow_busy),
+      .master    (master),
+      .codes_now (codes_now),
+      .delay_now (delay_now),
+      .deskew_now(deskew_now)
   );
 
   // Candidates of WL_CYCLE: every m for which some byte's leveled code plus

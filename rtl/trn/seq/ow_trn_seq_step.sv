@@ -45,31 +45,27 @@ module ow_trn_seq_step
           ow_trn_eye_if.seq eye,
 
     // Result scan and shadow
-    output logic                            scan_clear,
-    output logic                            scan_run,
-    output logic [   BIT_W-1:0]             scan_bit,
-    output logic                            min_apply,
-    output logic                            write_eye,
-    output logic [    BITS-1:0]             bit_skip,
-    output logic [   BYTES-1:0]             byte_skip,
-    input  logic [    BITS-1:0]             bit_fail,
-    input  logic [    BITS-1:0]             active_bits,
-    input  logic [   BYTES-1:0]             byte_pass,
-    input  logic [   BYTES-1:0]             byte_fail,
-    output logic                            step_first,
-    output logic [SHADOW_W-1:0]             shadow_kind_now,
-    input  logic                            shadow_busy,
-    output logic                            shadow_write,
-    output logic [SHADOW_W-1:0]             shadow_kind,
-    output logic [   BYTES-1:0]             shadow_mask,
-    input  logic [   BYTES-1:0][CODE_W-1:0] shadow_now,
-    input  logic [   BYTES-1:0][CODE_W-1:0] shadow_write_dq,
-    output logic                            deskew_write,
-    input  logic [   BYTES-1:0]             entry_byte_skip,
-    input  logic [    BITS-1:0]             entry_bits,
-    input  logic [    GATE_W:0]             cycle_points,
-    output logic [         1:0]             bits_mode,
-    output logic [   BYTES-1:0]             step_fail_bytes,
+    output logic                               scan_clear,
+    output logic                               scan_run,
+    output logic       [BIT_W-1:0]             scan_bit,
+    output logic                               min_apply,
+    output logic                               write_eye,
+    output logic       [ BITS-1:0]             bit_skip,
+    output logic       [BYTES-1:0]             byte_skip,
+    input  logic       [ BITS-1:0]             bit_fail,
+    input  logic       [ BITS-1:0]             active_bits,
+    input  logic       [BYTES-1:0]             byte_pass,
+    input  logic       [BYTES-1:0]             byte_fail,
+    output logic                               step_first,
+    output code_kind_e                         step_kind,
+    input  logic                               shadow_busy,
+    input  logic       [BYTES-1:0][CODE_W-1:0] shadow_now,
+    input  logic       [BYTES-1:0][CODE_W-1:0] shadow_delay,
+    input  logic       [BYTES-1:0]             entry_byte_skip,
+    input  logic       [ BITS-1:0]             entry_bits,
+    input  logic       [ GATE_W:0]             cycle_points,
+    output logic       [      1:0]             bits_mode,
+    output logic       [BYTES-1:0]             step_fail_bytes,
 
     // Records and trained halves
            ow_trn_record_if.source                          record,
@@ -103,6 +99,7 @@ module ow_trn_seq_step
   logic        [  BYTES-1:0] coarse_dead;
   logic        [   VREF_W:0] vref_current;
   logic        [        5:0] vref_count;
+  logic                      final_eye;
 
   // ==========================================================================
   // Per-step settings
@@ -137,8 +134,9 @@ module ow_trn_seq_step
   assign scan_run = (state == ST_BITS);
   assign scan_clear = (state == ST_RESULT);
   assign write_eye = proc_write;
-  assign step_first = (state == ST_PHASE) && (phase == '0);
-  assign shadow_kind_now = shadow_index(proc_kind);
+  // The final eye of a Vref step keeps the values loaded when the step began
+  assign step_first = (state == ST_PHASE) && (phase == '0) && !final_eye;
+  assign step_kind = proc_kind;
   assign record.clear = record_clear;
   assign record.clear_ranks = record_clear_ranks;
 
@@ -203,13 +201,12 @@ module ow_trn_seq_step
       vref_count        <= '0;
       bits_mode         <= BITS_ZERO;
       step_fail_bytes   <= '0;
-      deskew_write      <= 1'b0;
+      final_eye         <= 1'b0;
       scan_bit          <= '0;
       mode_resume       <= ST_IDLE;
       cmd_done          <= 1'b0;
       failed            <= 1'b0;
       svc_valid         <= 1'b0;
-      shadow_write      <= 1'b0;
       eye.vref_begin    <= 1'b0;
       eye.vref_point    <= 1'b0;
       eye.vref_end      <= 1'b0;
@@ -217,8 +214,6 @@ module ow_trn_seq_step
     end else begin
       cmd_done          <= 1'b0;
       failed            <= 1'b0;
-      shadow_write      <= 1'b0;
-      deskew_write      <= 1'b0;
       eye.vref_begin    <= 1'b0;
       eye.vref_point    <= 1'b0;
       eye.vref_end      <= 1'b0;
@@ -242,6 +237,7 @@ module ow_trn_seq_step
                 proc      <= proc_e'(step);
                 phase     <= '0;
                 min_apply <= 1'b0;
+                final_eye <= 1'b0;
                 state     <= ST_PHASE;
               end
               CMD_NORMAL: begin
@@ -329,7 +325,7 @@ module ow_trn_seq_step
           end
         end
 
-        // Step procedures, each phase after the shadow's last write
+        // Step procedures, each phase after the shadow's load
         default: begin
           if (abort) begin
             state <= ST_DONE;
@@ -413,9 +409,8 @@ module ow_trn_seq_step
                     phase <= phase + 1'b1;
                   end
                   4'd6: begin
-                    bits_mode    <= BITS_RESULT;
-                    deskew_write <= 1'b1;
-                    phase        <= phase + 1'b1;
+                    bits_mode <= BITS_RESULT;
+                    phase     <= phase + 1'b1;
                     code_job((proc == PROC_READ_EYE) ? CODE_RD_DESKEW : CODE_WR_DESKEW, 1'b1,
                              active_bits);
                   end
@@ -425,16 +420,23 @@ module ow_trn_seq_step
                     byte_skip <= byte_skip | byte_fail;
                     for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
                       byte_values[byte_index] <= byte_pass[byte_index] ?
-                          eye.byte_code[byte_index] : shadow_now[byte_index];
+                          eye.byte_code[byte_index] : shadow_delay[byte_index];
                     end
-                    shadow_write <= 1'b1;
-                    shadow_kind  <= shadow_index(proc_kind);
-                    shadow_mask  <= ~byte_skip;
+                    step_fail_bytes <= byte_fail;
                     if (proc == PROC_WRITE_EYE) begin
                       trained_half <= eye.byte_half;
                     end
                     phase <= phase + 1'b1;
                     code_job(proc_kind, 1'b0, BITS'(~byte_skip));
+                  end
+
+                  // A byte failing the final read eye also gets back its Vref
+                  4'd8: begin
+                    phase <= phase + 1'b1;
+                    if (final_eye && (proc == PROC_READ_EYE)) begin
+                      byte_values <= shadow_now;
+                      code_job(CODE_RD_VREF, 1'b0, BITS'(step_fail_bytes));
+                    end
                   end
                   default: begin
                     state <= ST_DONE;
@@ -499,27 +501,43 @@ module ow_trn_seq_step
                             CODE_W'(eye.vref_byte_choice[byte_index]) : shadow_now[byte_index];
                       end
                       fail_record('0, ~eye.vref_byte_found & ~byte_skip);
-                      byte_skip    <= byte_skip | (~eye.vref_byte_found & ~byte_skip);
-                      shadow_write <= 1'b1;
-                      shadow_kind  <= shadow_index(CODE_RD_VREF);
-                      shadow_mask  <= ~byte_skip;
-                      phase        <= 4'd8;
+                      step_fail_bytes <= ~eye.vref_byte_found & ~byte_skip;
+                      byte_skip       <= byte_skip | (~eye.vref_byte_found & ~byte_skip);
+                      phase           <= 4'd8;
                       code_job(CODE_RD_VREF, 1'b0, BITS'(~byte_skip));
                     end else begin
                       fail_record('0, eye.vref_rank_found ? '0 : ~byte_skip);
+                      step_fail_bytes <= eye.vref_rank_found ? '0 : ~byte_skip;
+                      if (!eye.vref_rank_found) begin
+                        byte_skip <= '1;
+                      end
+                      phase <= 4'd8;
+                    end
+                  end
+
+                  // The scan's eye sweeps moved the delays of a failing byte
+                  4'd8: begin
+                    byte_values <= shadow_delay;
+                    phase       <= 4'd9;
+                    code_job((proc == PROC_READ_VREF) ? CODE_RD_DQS : CODE_WR_DQ, 1'b0,
+                             BITS'(step_fail_bytes));
+                  end
+                  4'd9: begin
+                    phase <= 4'd10;
+                    if (proc == PROC_WRITE_VREF) begin
                       svc_mode <= MODE_VREF;
                       svc_vref  <= eye.vref_rank_found ?
                           {cfg.write_vref_range, eye.vref_rank_choice} :
                           cfg.mode_register[6][VREF_W:0];
                       dram_mode <= MODE_NORMAL;
-                      phase <= 4'd8;
                       call(SVC_EXIT, ST_PHASE);
                     end
                   end
-                  4'd8: begin
+                  4'd10: begin
                     proc      <= (proc == PROC_READ_VREF) ? PROC_READ_EYE : PROC_WRITE_EYE;
                     phase     <= 4'd0;
                     min_apply <= 1'b1;
+                    final_eye <= 1'b1;
                   end
                   default: begin
                     phase <= 4'd7;
@@ -559,18 +577,14 @@ module ow_trn_seq_step
                   4'd6: begin
                     for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
                       byte_values[byte_index] <= step_fail_bytes[byte_index] ?
-                          shadow_write_dq[byte_index] : WR_DQ_DEFAULT;
+                          shadow_delay[byte_index] : WR_DQ_DEFAULT;
                     end
-                    shadow_write <= 1'b1;
-                    shadow_kind  <= shadow_index(CODE_WR_DQ);
-                    shadow_mask  <= ~entry_byte_skip;
-                    phase        <= phase + 1'b1;
+                    phase <= phase + 1'b1;
                     code_job(CODE_WR_DQ, 1'b0, BITS'(~entry_byte_skip));
                   end
                   4'd7: begin
-                    bits_mode    <= BITS_CYCLE;
-                    deskew_write <= 1'b1;
-                    phase        <= phase + 1'b1;
+                    bits_mode <= BITS_CYCLE;
+                    phase     <= phase + 1'b1;
                     code_job(CODE_WR_DESKEW, 1'b1, entry_bits);
                   end
                   default: begin
@@ -607,10 +621,7 @@ module ow_trn_seq_step
     end
     fail_record('0, fails);
     step_fail_bytes <= fails;
-    byte_skip    <= byte_skip | fails;
-    shadow_write <= 1'b1;
-    shadow_kind  <= shadow_index(proc_kind);
-    shadow_mask  <= ~byte_skip;
+    byte_skip       <= byte_skip | fails;
   endtask
 
 endmodule

@@ -219,7 +219,8 @@ module ow_trn_top
       .sweep  (code_sweep.source),
       .record (record.source),
       .window (window.seq),
-      .applied(code_applied.monitor)
+      .applied(code_applied.monitor),
+      .master (master.seq)
   );
 
   // ==========================================================================
