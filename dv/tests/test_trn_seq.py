@@ -525,6 +525,9 @@ class Env:
         elif kind in (OP_MPR_RD, OP_MPR_WR):
             if not self.mpr_mode[rank]:
                 self.error(f"MPR op to rank {rank} outside MPR mode")
+            # The staggered format returns every location from location 0
+            if kind == OP_MPR_RD and (bg or bank or address):
+                self.error(f"MPR read of BG {bg}, BA {bank}, column {address:#x}")
         elif kind == OP_WL_PULSE:
             if not self.wl_mode[rank]:
                 self.error(f"WL pulse to rank {rank} outside write leveling")
