@@ -399,7 +399,7 @@ with the test that measured it (``make test``).
 ==================================  ==========================================  ===============================
 Figure                              Measured                                    Test
 ==================================  ==========================================  ===============================
-training time, one rank, every      CYCLES 175,109 and 175,114 cycles counted   trn_train_time
+training time, one rank, every      CYCLES 174,986 and 174,991 cycles counted   trn_train_time
 step, defaults, N = 8               from START to the interrupt, 82 REF
                                     (target 250,000)
 WL after cycle select               within 1 tap of the fly-by on every byte,   trn_write_train_1 and _2,

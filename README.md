@@ -224,7 +224,7 @@ with every step still running. The full-length runs are listed in
 | Random skew sets trained within every bound above, no mission error afterwards | 100 of 100 | 100 of 100 (see the known issues) | `make trn-full` (trn_train_accuracy_full_001 to 100) |
 | Dead bits, dead bytes and narrow eyes on reads and writes, two ranks, exactly those in the fail masks, FAILED with the interrupt | exact | exact | `make test` (trn_write_fail_ranks, trn_read_dead_bit, trn_read_narrow_bit) |
 | A byte whose read Vref optimum is far from the default | trained, not failed | trained | `make test` (trn_read_far_vref) |
-| Training time, one rank, every step, defaults, N = 8, refreshes included | at most 250,000 DFI cycles | 175,109 | `make test` (trn_train_time) |
+| Training time, one rank, every step, defaults, N = 8, refreshes included | at most 250,000 DFI cycles | 174,986 | `make test` (trn_train_time) |
 | Refreshes owed and pulled in per rank, DRAM model's count | at most 8 each | within the limit | `make test` (trn_refresh_grant_debt, trn_refresh_grant_no_postponed, trn_refresh_pull_in, trn_refresh_two_ranks, trn_write_refresh_two_ranks) |
 | Read tracking, 1 tap per 1,000 cycles, ±24 taps (read DQS) and ±96 taps (gate), 400,000 cycles | within ±2 taps, no mission error | read DQS within 1, gate within 2, no error | `make trn-full` (trn_track_read_full); 100,000 cycles in `make test` (trn_track_read) |
 | Write tracking, 1 tap per 50,000 cycles, ±24 taps, two ranks, 600,000 cycles | within ±2 taps, windows at most 1% and 96 cycles | worst 3 taps (missed), windows 0.74% and 92 cycles, no mission error | `make trn-full` (trn_track_write_full); 120,000 cycles in `make test` (trn_track_write) |
