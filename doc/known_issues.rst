@@ -55,7 +55,7 @@ weakness  Epoch width                         The code epoch is two bits wide. I
 weakness  Read tracking without reads         Two window reads per interval follow read drift of about one tap per 197,000 cycles at the default settings with two ranks, so the read-tracking target needs mission reads (at least one burst per 16 cycles to each tracked rank, as the specification states). trn_drift_idle_windows shows the windows keeping reads centered with no mission traffic at an interval of 2,048 cycles and a threshold of 2, not at the defaults.
 weakness  Refresh contract in the testbench   The controller model resumes its refresh schedule with nothing postponed after the hand-back of a training grant, where the specification's contract counts one refresh as postponed. The DRAM model allows one refresh beyond the eight owed or pulled in, because its interval grid has another phase than the block's and the controller's.
 weakness  Training runs back to back          The grant debt rule of the training interface specification, section 7.1, takes the controller's count of postponed refreshes as what the DRAM is owed. After a hand-back the controller does not know of the refreshes the block pulled in, so a second run granted within about eight refresh intervals pays GRANT_DEBT again and can leave the DRAM up to 16 refreshes ahead, where DDR4 allows 8. With the defaults and a controller model that keeps its refreshes current, a GATE run aborted after about 1,000 cycles and followed at once by a WL and GATE run left the DRAM model 16 refreshes pulled in. The trn_restore_gate tests therefore let the controller ack the first run with eight refreshes postponed.
-weakness  Cycle select without WL           The training interface specification, section 8.4, builds the WL_CYCLE candidates from the code that WL leveled and does not say which code is their base when WL is not part of the run. No test checks the candidates of a WL_CYCLE run without WL, so the base taken in that case is not tested.
+weakness  Cycle select without WL           The training interface specification, section 8.4, builds the WL_CYCLE candidates from the code that WL leveled and does not say which code is their base when WL is not part of the run. The block takes the WL codes that the master copy holds when WL_CYCLE begins. trn_seq_restore_master checks this in the sequencer's testbench after an override of one leveled code, and no top-level test checks it.
 weakness  Hand-over model cut down            The Murphi model of the hand-over has no cycle timing. It leaves out the DRAM's refresh interval phase, the second window probe, code values, drift limits, overrides during a training run and reset.
 weakness  Returns with no tag                 A burst that returns while the tag queue is empty (only after a block reset or a protocol fault) goes to the controller and is also shown to the eye unit and the tracker with a zero tag, so the tracker can count it as a vote of a rank-0 controller read.
 weakness  Controller read rank queue          The DFI path keeps the ranks of up to 32 decoded controller reads. A 33rd read in flight is lost without a protocol error, and only the first RD of a DFI cycle is decoded.
