@@ -47,6 +47,8 @@ module ow_trn_track_tb
     input logic [ CODE_KIND_W-1:0] applied_kind,
     input logic [CODE_INDEX_W-1:0] applied_index,
     input logic [      CODE_W-1:0] applied_value,
+    input logic [             1:0] applied_source,
+    input logic                    applied_waiting,
 
     // Epochs
     output logic [RANKS*RANK_EPOCH_W-1:0] epoch,
@@ -55,6 +57,8 @@ module ow_trn_track_tb
     input  logic                     window_trained,
     input  logic [       RANK_W-1:0] window_trained_rank,
     input  logic [BYTES*WIDTH_W-1:0] window_trained_half,
+    input  logic                     window_opened,
+    output logic                     window_latched,
     input  logic [       RANK_W-1:0] window_rank,
     output logic [        BYTES-1:0] window_byte_ok,
     output logic [BYTES*DELAY_W-1:0] window_center,
@@ -79,7 +83,7 @@ module ow_trn_track_tb
   ow_trn_cfg_if cfg ();
   ow_trn_read_if reads ();
   ow_trn_code_if step_bus ();
-  ow_trn_code_if applied ();
+  ow_trn_applied_if applied ();
   ow_trn_epoch_if epochs ();
   ow_trn_window_if window ();
   ow_trn_stat_if stat ();
@@ -148,11 +152,12 @@ module ow_trn_track_tb
   assign step_value              = step_bus.code.value;
 
   assign applied.valid           = applied_valid;
-  assign applied.ready           = 1'b1;
   assign applied.code.rank       = applied_rank;
   assign applied.code.kind       = code_kind_e'(applied_kind);
   assign applied.code.index      = applied_index;
   assign applied.code.value      = applied_value;
+  assign applied.source          = code_source_e'(applied_source);
+  assign applied.waiting         = applied_waiting;
 
   assign epoch                   = epochs.epoch;
 
@@ -162,6 +167,8 @@ module ow_trn_track_tb
   assign window.trained          = window_trained;
   assign window.trained_rank     = window_trained_rank;
   assign window.trained_half     = window_trained_half;
+  assign window.opened           = window_opened;
+  assign window_latched          = window.latched;
   assign window.rank             = window_rank;
   assign window.result           = window_result;
   assign window.left_pass        = window_left_pass;

@@ -31,6 +31,7 @@ CODE_MAX = {CODE_WL: 511, CODE_GATE: 2047, CODE_RD_DQS: 127, CODE_WR_DQ: 127, CO
             CODE_RD_DESKEW: 63, CODE_WR_DESKEW: 63}
 
 READ_GATE, READ_MPR, READ_DATA, READ_PROBE = range(4)
+SOURCE_SWEEP, SOURCE_STEP, SOURCE_OVERRIDE = range(3)
 
 STEP_WL, STEP_GATE, STEP_RD_EYE, STEP_RD_VREF, STEP_WL_CYCLE, STEP_WR_EYE, STEP_WR_VREF = range(7)
 ALL_STEPS = 0x7F
@@ -286,7 +287,7 @@ class Env:
                      "eye_byte_code", "eye_byte_width", "eye_byte_half", "eye_point_pass",
                      "eye_vref_valid", "eye_vref_byte_found", "eye_vref_byte_choice",
                      "eye_vref_rank_found", "eye_vref_rank_choice", "window_byte_ok",
-                     "window_center", "window_probe_left", "window_probe_right",
+                     "window_center", "window_probe_left", "window_probe_right", "window_latched",
                      "window_decided", "applied_valid", "applied_rank", "applied_kind",
                      "applied_index", "applied_value"):
             getattr(dut, name).value = 0
@@ -564,9 +565,12 @@ class Env:
         self.code_ready = int(self.code_ready and len(self.code_buffer) < 2)
         # A code taken from the sequencer reaches the PHY a cycle later at the earliest
         applied = 0
+        source = SOURCE_SWEEP
         if self.code_buffer and self.code_buffer[0][0] < self.cycle and \
                 (self.phy_ready_rate >= 1.0 or self.rng.random() < self.phy_ready_rate):
-            _, rank, kind, index, value = self.code_buffer.pop(0)
+            entry = self.code_buffer.pop(0)
+            rank, kind, index, value = entry[1:5]
+            source = entry[5] if len(entry) > 5 else SOURCE_SWEEP
             applied = 1
             self.last_transfer_cycle = self.cycle
             self.drive("applied_rank", rank)
@@ -574,6 +578,8 @@ class Env:
             self.drive("applied_index", index)
             self.drive("applied_value", value)
         self.drive("applied_valid", applied)
+        self.drive("applied_source", source)
+        self.drive("applied_waiting", int(bool(self.code_buffer)))
         self.drive("code_ready", self.code_ready)
         if self.activity >> A_CODE & 1 and self.code_ready:
             code = (self.cycle, int(dut.code_rank.value), int(dut.code_kind.value),
@@ -752,6 +758,8 @@ class Env:
             half = int(dut.window_trained_half.value)
             self.trained.append((int(dut.window_trained_rank.value),
                                  [field(half, byte, WIDTH_W) for byte in range(BYTES)]))
+        # The tracker latches the centers a cycle after the window opens
+        self.drive("window_latched", int(dut.window_opened.value))
         if self.cycle % 16 == 0:
             self.drive("window_byte_ok", self.window_byte_ok)
             self.drive("window_center", pack(self.window_center, DELAY_W))
@@ -786,7 +794,7 @@ class Env:
 
     async def override(self, rank, kind, index, value):
         """A code from another source, such as a software override, through the PHY."""
-        self.code_buffer.append((self.cycle, rank, kind, index, value))
+        self.code_buffer.append((self.cycle, rank, kind, index, value, SOURCE_OVERRIDE))
         self.store[(rank, kind, index)] = value
         for _ in range(8):
             await FallingEdge(self.dut.clk)
