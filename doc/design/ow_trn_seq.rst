@@ -302,10 +302,23 @@ trn_seq_reset          reset in the middle of a sweep: idle outputs in the
 trn_seq_restore        a clean run, then one with a dead read bit and a
                        byte with no cycle candidate: the failing lanes get
                        the first run's codes back
+trn_seq_restore_       a gate override and a GATE run aborted in its coarse
+master                 sweep, then WL and GATE runs with a byte out of reach:
+                       the byte returns to the sweep's point and to a later
+                       override, and WL_CYCLE alone starts from an overridden
+                       leveled code
+trn_seq_read_vref_     read Vref overrides, a byte failing the read Vref scan
+restore                and one failing the final eye: Vref and read DQS code
+                       of the step's start, the first byte skipped by the
+                       final eye
+trn_seq_write_vref_    a failed write Vref scan, with and without WR_EYE:
+restore                every byte failed and skipped by the final eye, no
+                       write code from the final eye on, write codes of the
+                       step's start
 =====================  =======================================================
 
 With the testbench's latencies (an op to its read data 12 cycles, the eye's
 ``point_done`` 2 cycles after the last result) one rank with every step,
-the default settings and N = 8 takes 146,005 cycles, refreshes included, and
+the default settings and N = 8 takes 145,994 cycles, refreshes included, and
 a window 75 cycles from the grant to the hand-back (trn_seq_one_rank and
 trn_seq_window). The figures of the block are measured at the top level.
