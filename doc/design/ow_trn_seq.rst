@@ -276,46 +276,46 @@ are computed from the set results, never read from the design. The tests are
 listed in the table below. Each was seen to fail against a deliberately
 broken copy of the unit.
 
-=====================  =======================================================
-Test                   Stimulus and checks
-=====================  =======================================================
-trn_seq_one_rank       every step on one rank with the default settings:
-                       sweep order, points, bases and every point's codes,
-                       final codes, MR6, keys, dense points, CYCLES
-trn_seq_two_ranks      two ranks with a dead read bit, a clipped read bit, a
-                       narrow write bit and a byte with no cycle candidate,
-                       stalling ops, codes and PHY: fail records, restored
-                       codes, skips, outputs off during WL, TRACKABLE
-trn_seq_refused        a refused grant: NO_GRANT, no op, TRACKABLE kept
-trn_seq_abort          ABORT inside a point of each of the seven steps: at
-                       most three data ops after it, mode registers restored,
-                       PREA, hand-back after the reads, ABORTED
-trn_seq_window         two windows and two refused ones: op and code order,
-                       keys and columns, decided codes, length, statistics,
-                       WIN_SKIP
-trn_seq_refresh_split  short tREFI in MPR and WL modes: splits, no REF in a
-                       mode, pull-in limit, debt range, at most 2 owed by a
-                       rank in normal mode (every test checks the debt and
-                       the modes, VrefDQ training included)
-trn_seq_reset          reset in the middle of a sweep: idle outputs in the
-                       first cycle after it, then a new run ends DONE
-trn_seq_restore        a clean run, then one with a dead read bit and a
-                       byte with no cycle candidate: the failing lanes get
-                       the first run's codes back
-trn_seq_restore_       a gate override and a GATE run aborted in its coarse
-master                 sweep, then WL and GATE runs with a byte out of reach:
-                       the byte returns to the sweep's point and to a later
-                       override, and WL_CYCLE alone starts from an overridden
-                       leveled code
-trn_seq_read_vref_     read Vref overrides, a byte failing the read Vref scan
-restore                and one failing the final eye: Vref and read DQS code
-                       of the step's start, the first byte skipped by the
-                       final eye
-trn_seq_write_vref_    a failed write Vref scan, with and without WR_EYE:
-restore                every byte failed and skipped by the final eye, no
-                       write code from the final eye on, write codes of the
-                       step's start
-=====================  =======================================================
+==========================  =======================================================
+Test                        Stimulus and checks
+==========================  =======================================================
+trn_seq_one_rank            every step on one rank with the default settings:
+                            sweep order, points, bases and every point's codes,
+                            final codes, MR6, keys, dense points, CYCLES
+trn_seq_two_ranks           two ranks with a dead read bit, a clipped read bit, a
+                            narrow write bit and a byte with no cycle candidate,
+                            stalling ops, codes and PHY: fail records, restored
+                            codes, skips, outputs off during WL, TRACKABLE
+trn_seq_refused             a refused grant: NO_GRANT, no op, TRACKABLE kept
+trn_seq_abort               ABORT inside a point of each of the seven steps: at
+                            most three data ops after it, mode registers restored,
+                            PREA, hand-back after the reads, ABORTED
+trn_seq_window              two windows and two refused ones: op and code order,
+                            keys and columns, decided codes, length, statistics,
+                            WIN_SKIP
+trn_seq_refresh_split       short tREFI in MPR and WL modes: splits, no REF in a
+                            mode, pull-in limit, debt range, at most 2 owed by a
+                            rank in normal mode (every test checks the debt and
+                            the modes, VrefDQ training included)
+trn_seq_reset               reset in the middle of a sweep: idle outputs in the
+                            first cycle after it, then a new run ends DONE
+trn_seq_restore             a clean run, then one with a dead read bit and a
+                            byte with no cycle candidate: the failing lanes get
+                            the first run's codes back
+trn_seq_restore_master      a gate override and a GATE run aborted in its coarse
+                            sweep, then WL and GATE runs with a byte out of reach:
+                            the byte returns to the sweep's point and to a later
+                            override, and WL_CYCLE alone starts from an overridden
+                            leveled code
+trn_seq_read_vref_restore   read Vref overrides, a byte failing the read Vref scan
+                            and one failing the final eye: Vref and read DQS code
+                            of the step's start, the first byte skipped by the
+                            final eye
+trn_seq_write_vref_restore  a failed write Vref scan, with and without WR_EYE:
+                            every byte failed and skipped by the final eye, no
+                            write code from the final eye on, write codes of the
+                            step's start
+==========================  =======================================================
 
 With the testbench's latencies (an op to its read data 12 cycles, the eye's
 ``point_done`` 2 cycles after the last result) one rank with every step,
