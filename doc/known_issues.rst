@@ -54,7 +54,7 @@ weakness  Epoch width                         The code epoch is two bits wide. I
 weakness  Read tracking without reads         Two window reads per interval follow read drift of about one tap per 197,000 cycles at the default settings with two ranks, so the read-tracking target needs mission reads (at least one burst per 16 cycles to each tracked rank, as the specification states). trn_drift_idle_windows shows the windows keeping reads centered with no mission traffic at an interval of 2,048 cycles and a threshold of 2, not at the defaults.
 weakness  Refresh contract in the testbench   The controller model resumes its refresh schedule with nothing postponed after the hand-back of a training grant, where the specification's contract counts one refresh as postponed. The DRAM model allows one refresh beyond the eight owed or pulled in, because its interval grid has another phase than the block's and the controller's.
 weakness  Training runs back to back          The grant debt rule of the training interface specification, section 7.1, takes the controller's count of postponed refreshes as what the DRAM is owed. After a hand-back the controller does not know of the refreshes the block pulled in, so a second run granted within about eight refresh intervals pays GRANT_DEBT again and can leave the DRAM up to 16 refreshes ahead, where DDR4 allows 8. With the defaults and a controller model that keeps its refreshes current, a GATE run aborted after about 1,000 cycles and followed at once by a WL and GATE run left the DRAM model 16 refreshes pulled in. The trn_restore_gate tests therefore let the controller ack the first run with eight refreshes postponed.
-weakness  Cycle select without WL           The training interface specification, section 8.4, builds the WL_CYCLE candidates from the code that WL leveled and does not say which code is their base when WL is not part of the run. The block takes the WL codes that the master copy holds when WL_CYCLE begins. trn_seq_restore_master checks this in the sequencer's testbench after an override of one leveled code, and no top-level test checks it.
+weakness  Cycle select without WL             The training interface specification, section 8.4, builds the WL_CYCLE candidates from the code that WL leveled and does not say which code is their base when WL is not part of the run. The block takes the WL codes that the master copy holds when WL_CYCLE begins. trn_seq_restore_master checks this in the sequencer's testbench after an override of one leveled code, and no top-level test checks it.
 weakness  Final eye with every byte skipped   After a Vref scan that fails every unskipped byte (a failed write scan always does), the final eye still runs its sweep with every byte skipped. It issues the reads, or the writes and reads, of all its points and transfers no code, so such a run takes the time of one more eye sweep than it needs. trn_seq_write_vref_restore checks that this sweep skips every byte and transfers no code.
 weakness  Hand-over model cut down            The Murphi model of the hand-over has no cycle timing. It leaves out the DRAM's refresh interval phase, the second window probe, code values, drift limits, overrides during a training run and reset.
 weakness  Run codes after the hand-back       A run can end with up to two of its codes still waiting in the code output register, because the transfer wait before a hand-back applies only to tracking windows. With a PHY that takes each code 15 cycles after it is presented, the last write DQ code of a WR_EYE run reached the PHY 16 cycles after the hand-back (trn_override_run_end). Until then STATUS shows the run ended while CODE_DATA and the PHY still hold the previous value of that code. The tracker counts such codes when they arrive.
