@@ -396,4 +396,7 @@ module ow_trn_seq_tb
       .rank_deskews(master.deskew)
   );
 
+  // No override path in this testbench
+  assign master.override_held = 1'b0;
+
 endmodule

@@ -189,6 +189,27 @@ module ow_trn_codes
   assign applied.waiting = |slot_valid;
 
   // ==========================================================================
+  // Overrides of the sequencer's rank
+  // ==========================================================================
+  // An override accepted before START can still be on its way when a step of
+  // that rank begins. The sequencer takes its copy of the rank's codes only
+  // once no such override waits at the input or in the output buffer.
+  logic override_slot_held;
+
+  always_comb begin
+    override_slot_held = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (slot_valid[slot] && slot_source[slot] == SOURCE_OVERRIDE &&
+          slot_code[slot].rank == master.rank) begin
+        override_slot_held = 1'b1;
+      end
+    end
+  end
+
+  assign master.override_held = override_slot_held ||
+      (override.valid && override.code.rank == master.rank);
+
+  // ==========================================================================
   // Master copy
   // ==========================================================================
   ow_trn_codes_store u_store (

@@ -28,16 +28,18 @@ module ow_trn_seq_shadow
   // ==========================================================================
   // Load
   // ==========================================================================
-  // The codes of the previous step may still be on their way to the PHY when
-  // a step begins, so the copy is taken once the emitter has settled. No
-  // other source writes a rank in training, and the master copy then holds
-  // what the PHY holds.
+  // The codes of the previous step, and an override accepted before START,
+  // may still be on their way to the PHY when a step begins. The copy is
+  // taken once the emitter has settled and no override of the rank is held,
+  // so the master copy then holds what the PHY holds.
   logic       waiting;
   code_kind_e kind;
   logic       write_side;
+  logic       ready;
 
   assign busy        = waiting;
   assign master.rank = rank;
+  assign ready       = settled && !master.override_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -48,7 +50,7 @@ module ow_trn_seq_shadow
       waiting    <= 1'b1;
       kind       <= load_kind;
       write_side <= load_write;
-    end else if (settled) begin
+    end else if (ready) begin
       waiting <= 1'b0;
     end
   end
@@ -73,7 +75,7 @@ module ow_trn_seq_shadow
       codes_now  <= '0;
       delay_now  <= '0;
       deskew_now <= '0;
-    end else if (waiting && settled) begin
+    end else if (waiting && ready) begin
       codes_now  <= kind_codes;
       delay_now  <= write_side ? master.byte_code[CODE_WR_DQ] : master.byte_code[CODE_RD_DQS];
       deskew_now <= master.deskew[write_side];
