@@ -161,157 +161,162 @@ in 2-tap steps, Vref scans of four points 4 codes apart with their eyes in
 miss the first write-leveling transition). Every enabled step still runs. The
 read tests use the register defaults except N = 4 with vote limit 0.
 
-===============================  ==============================================
-Test                             Checks
-===============================  ==============================================
-trn_models_self_check            the model trains to its own expected codes
-                                 with a Python training loop, and its checker
-                                 catches a broken rule
-trn_register_reset_access        reset values, unknown and read-only addresses,
-                                 reserved bits, START refusals, CODE_DATA wait
-                                 states and refusals, override to the PHY,
-                                 W1C and irq
-trn_passthrough_random           every DFI signal, random every cycle, both
-                                 directions, one cycle each way
-trn_handover_traffic             controller reads in flight at the grant
-                                 return to the controller, no trainer read
-                                 reaches it, init, ctrlupd and phyupd pass
-                                 through the run, traffic clean afterwards
-trn_handover_writes_in_flight    a controller write whose enable comes after
-                                 the grant (write latency 60 CK) reaches the
-                                 DRAM and reads back after the hand-back
-trn_handover_read_in_flight      controller read enables after the grant
-                                 (TRDDATA_EN 44 CK) never meet the block's
-                                 first read
-trn_grant_refused                NO_GRANT with its interrupt, TRACKABLE kept,
-                                 L registers, START and overrides of the rank
-                                 refused while BUSY
-trn_grant_limit_boundary         an ack in the last counted cycle of
-                                 GRANT.LIMIT grants, one a cycle later does not
-trn_grant_late_ack               a late ack grants nothing, the next run works
-trn_protocol_command_dropped     a controller ACT during ownership does not
-                                 reach the PHY, then a controller write
-                                 enable after the write switch is dropped,
-                                 PROTO_ERR 1 then 2, IRQ PROTOCOL
-trn_abort_wl to                  ABORT in each step: ABORTED, DRAM modes and
-trn_abort_wr_vref (7 tests)      banks restored, DFI returned, mission clean
-                                 after software reloads the codes
-trn_block_reset_traffic          outputs during reset and in the rising
-                                 cycle, a command and an APB read in the
-                                 first cycle after, registers and master copy
-                                 reset, traffic
-trn_block_reset_owned            reset while a run owns the DFI: run lost,
-                                 request low, the controller's command passes
-                                 in the first cycle after
-trn_abort_before_grant           ABORT with the request waiting: ABORTED, a
-                                 later ack grants nothing; START with ABORT
-                                 in one write starts nothing
-trn_refresh_grant_debt           eight refreshes postponed at the ack
-trn_refresh_grant_no_postponed   none postponed with GRANT_DEBT 8
-trn_refresh_pull_in              GRANT_DEBT 0, eight pulled in before a mode
-trn_refresh_two_ranks            two ranks, refreshes due inside write
-                                 leveling and MPR mode
-trn_read_train_1 to _3           gate within 16 taps, every read sample point
-                                 within 1 tap, read Vref within 2 steps, read
-                                 edges against the model's eyes, no fail bit,
-                                 master copy equal to the PHY, mission reads
-trn_read_far_vref                byte 3 under READ_MIN at the default Vref is
-                                 trained, not failed
-trn_read_dead_bit                a dead bit is in the RD_EYE mask and nothing
-                                 else, FAILED with its interrupt
-trn_read_narrow_bit              a bit of 14 taps at its optimum fails byte 5
-                                 in the RD_VREF mask and nothing else
-trn_write_train_1 and _2         every step from power-up codes with fly-by
-                                 over one CK on bytes 2, 5 and 7 and near the
-                                 top of the WL field on byte 8: WL within 1
-                                 tap of the fly-by (so the right CK), gate,
-                                 every read and write sample point within 1
-                                 tap, both Vrefs within 2 steps, no fail bit,
-                                 DRAM restored with the trained MR6, mission
-                                 reads and writes
-trn_write_fail_ranks             two ranks in one run: a dead WL byte, a dead
-                                 gate byte, a dead read bit and a 10-tap write
-                                 bit on rank 0, a 10-tap read bit and a dead
-                                 write bit on rank 1, each in the mask of the
-                                 step the specification names and nothing
-                                 else, every other lane trained, STATUS
-                                 RUNNING until the end, FAILED with one rise
-                                 of irq
-trn_train_time                   one rank, every step, register defaults
-                                 (N = 8), default tREFI: CYCLES and a count
-                                 from START to the interrupt at most 250,000
-trn_write_refresh_two_ranks      two ranks, eight refreshes postponed at the
-                                 ack, tREFI 2,400 CK so that refreshes fall
-                                 due inside both ranks' write leveling, every
-                                 step but the Vref scans, accuracy as above
-trn_train_accuracy_1 to _3       one random skew set each (fly-by over one CK
-                                 on two to four bytes, half the sets with byte
-                                 8 at the top of the WL field and a far read
-                                 Vref byte), the accuracy target's checks
-trn_track_read                   read DQS ramps to +-24 taps and gate ramps to
-                                 +-96 taps at 1 tap per 1,000 cycles on every
-                                 byte, random traffic, default windows: read
-                                 sample points within 2 taps, gate within 16,
-                                 no mission read error, no drift flag
-trn_track_write                  two ranks trained by WR_EYE, write DQ ramps
-                                 of 1 tap per 50,000 cycles, default interval,
-                                 traffic: write sample points within 2 taps,
-                                 windows at most 96 cycles and 1 % of cycles,
-                                 no mission read error, no flag
-trn_drift_back_to_back           reads only, READ_THRESHOLD 4, no windows:
-                                 between two steps of a byte at least 4 bursts
-                                 sampled with the first step's code returned
-trn_drift_field_limit            one byte ramps into the end of the read DQS
-                                 field, another past READ_LIMIT: both flagged
-                                 with IRQ DRIFT, codes held at 127 and at the
-                                 trained value minus 32, no other flag,
-                                 FLAG_CLEAR clears them
-trn_drift_idle_windows           no traffic for 120,000 cycles, read drift of
-                                 1 tap per 10,000 cycles, INTERVAL 2,048 and
-                                 READ_THRESHOLD 2: the windows' reads keep the
-                                 read sample points within 2 taps (with the
-                                 defaults two reads per 12,288 cycles follow
-                                 far slower drift only)
-trn_restore_gate_abort_32,       an override of byte 3's gate code, then a GATE
-_64 and _128                     run aborted once the byte has taken coarse
-                                 point 32, 64 or 128, then WL and GATE with the
-                                 byte's preamble out of reach: GATE fails byte
-                                 3 alone, which gets back the point CODE_DATA
-                                 read, in the master copy and the PHY
-trn_restore_gate_override        as above after a clean WL and GATE run and an
-                                 override of 1603: the byte gets back 1603
-trn_restore_rd_vref              every step, byte 5 with 11-tap read eyes at
-                                 its best read Vref (32) and every read Vref
-                                 set to 32 by override: RD_VREF fails byte 5
-                                 alone, which keeps read Vref 32 and the read
-                                 DQS code and deskews of RD_EYE (sample points
-                                 within 1 tap)
-trn_restore_wr_vref and          every step, or every step but WR_EYE, byte 5
-_no_eye                          with 11-tap write eyes at every VrefDQ but the
-                                 mission value and a scan of odd values:
-                                 WR_VREF fails the nine bytes and no bit, no
-                                 write code after the scan but a restore, write
-                                 codes and edges as before the step
-trn_override_in_grant            a PHY that takes each code 15 cycles after it
-                                 is presented, 61-tap write eyes, INTERVAL
-                                 1,000: overrides presented 2 to 15 cycles
-                                 before a window's request are counted in the
-                                 window's center, probes at the override -+ 7,
-                                 the override decided and kept
-trn_override_probe_value         81-tap write eyes, INTERVAL 400: an override
-                                 of the present write DQ code plus or minus 7
-                                 between two windows is the next window's
-                                 center and is kept
-trn_override_at_limit            WRITE_LIMIT 2, a 17-tap eye moved to the limit
-                                 and followed there, an override of the present
-                                 value, then the eye moved two more taps: the
-                                 code follows with no drift flag
-trn_override_run_end             a PHY that takes each code 15 cycles after it
-                                 is presented, a WR_EYE run whose last write DQ
-                                 codes reach the PHY after its hand-back: the
-                                 first window probes every byte on both sides
-                                 of the code in the PHY and the master copy
-===============================  ==============================================
+===================================  ==============================================
+Test                                 Checks
+===================================  ==============================================
+trn_models_self_check                the model trains to its own expected codes
+                                     with a Python training loop, and its checker
+                                     catches a broken rule
+trn_register_reset_access            reset values, unknown and read-only addresses,
+                                     reserved bits, START refusals, CODE_DATA wait
+                                     states and refusals, override to the PHY,
+                                     W1C and irq
+trn_passthrough_random               every DFI signal, random every cycle, both
+                                     directions, one cycle each way
+trn_handover_traffic                 controller reads in flight at the grant
+                                     return to the controller, no trainer read
+                                     reaches it, init, ctrlupd and phyupd pass
+                                     through the run, traffic clean afterwards
+trn_handover_writes_in_flight        a controller write whose enable comes after
+                                     the grant (write latency 60 CK) reaches the
+                                     DRAM and reads back after the hand-back
+trn_handover_read_in_flight          controller read enables after the grant
+                                     (TRDDATA_EN 44 CK) never meet the block's
+                                     first read
+trn_grant_refused                    NO_GRANT with its interrupt, TRACKABLE kept,
+                                     L registers, START and overrides of the rank
+                                     refused while BUSY
+trn_grant_limit_boundary             an ack in the last counted cycle of
+                                     GRANT.LIMIT grants, one a cycle later does not
+trn_grant_late_ack                   a late ack grants nothing, the next run works
+trn_protocol_command_dropped         a controller ACT during ownership does not
+                                     reach the PHY, then a controller write
+                                     enable after the write switch is dropped,
+                                     PROTO_ERR 1 then 2, IRQ PROTOCOL
+trn_abort_wl to                      ABORT in each step: ABORTED, DRAM modes and
+trn_abort_wr_vref (7 tests)          banks restored, DFI returned, mission clean
+                                     after software reloads the codes
+trn_block_reset_traffic              outputs during reset and in the rising
+                                     cycle, a command and an APB read in the
+                                     first cycle after, registers and master copy
+                                     reset, traffic
+trn_block_reset_owned                reset while a run owns the DFI: run lost,
+                                     request low, the controller's command passes
+                                     in the first cycle after
+trn_abort_before_grant               ABORT with the request waiting: ABORTED, a
+                                     later ack grants nothing; START with ABORT
+                                     in one write starts nothing
+trn_refresh_grant_debt               eight refreshes postponed at the ack
+trn_refresh_grant_no_postponed       none postponed with GRANT_DEBT 8
+trn_refresh_pull_in                  GRANT_DEBT 0, eight pulled in before a mode
+trn_refresh_two_ranks                two ranks, refreshes due inside write
+                                     leveling and MPR mode
+trn_read_train_1 to _3               gate within 16 taps, every read sample point
+                                     within 1 tap, read Vref within 2 steps, read
+                                     edges against the model's eyes, no fail bit,
+                                     master copy equal to the PHY, mission reads
+trn_read_far_vref                    byte 3 under READ_MIN at the default Vref is
+                                     trained, not failed
+trn_read_dead_bit                    a dead bit is in the RD_EYE mask and nothing
+                                     else, FAILED with its interrupt
+trn_read_narrow_bit                  a bit of 14 taps at its optimum fails byte 5
+                                     in the RD_VREF mask and nothing else
+trn_write_train_1 and _2             every step from power-up codes with fly-by
+                                     over one CK on bytes 2, 5 and 7 and near the
+                                     top of the WL field on byte 8: WL within 1
+                                     tap of the fly-by (so the right CK), gate,
+                                     every read and write sample point within 1
+                                     tap, both Vrefs within 2 steps, no fail bit,
+                                     DRAM restored with the trained MR6, mission
+                                     reads and writes
+trn_write_fail_ranks                 two ranks in one run: a dead WL byte, a dead
+                                     gate byte, a dead read bit and a 10-tap write
+                                     bit on rank 0, a 10-tap read bit and a dead
+                                     write bit on rank 1, each in the mask of the
+                                     step the specification names and nothing
+                                     else, every other lane trained, STATUS
+                                     RUNNING until the end, FAILED with one rise
+                                     of irq
+trn_train_time                       one rank, every step, register defaults
+                                     (N = 8), default tREFI: CYCLES and a count
+                                     from START to the interrupt at most 250,000
+trn_write_refresh_two_ranks          two ranks, eight refreshes postponed at the
+                                     ack, tREFI 2,400 CK so that refreshes fall
+                                     due inside both ranks' write leveling, every
+                                     step but the Vref scans, accuracy as above
+trn_train_accuracy_1 to _3           one random skew set each (fly-by over one CK
+                                     on two to four bytes, half the sets with byte
+                                     8 at the top of the WL field and a far read
+                                     Vref byte), the accuracy target's checks
+trn_track_read                       read DQS ramps to +-24 taps and gate ramps to
+                                     +-96 taps at 1 tap per 1,000 cycles on every
+                                     byte, random traffic, default windows: read
+                                     sample points within 2 taps, gate within 16,
+                                     no mission read error, no drift flag
+trn_track_write                      two ranks trained by WR_EYE, write DQ ramps
+                                     of 1 tap per 50,000 cycles, default interval,
+                                     traffic: write sample points within 2 taps,
+                                     windows at most 96 cycles and 1 % of cycles,
+                                     no mission read error, no flag
+trn_drift_back_to_back               reads only, READ_THRESHOLD 4, no windows:
+                                     between two steps of a byte at least 4 bursts
+                                     sampled with the first step's code returned
+trn_drift_field_limit                one byte ramps into the end of the read DQS
+                                     field, another past READ_LIMIT: both flagged
+                                     with IRQ DRIFT, codes held at 127 and at the
+                                     trained value minus 32, no other flag,
+                                     FLAG_CLEAR clears them
+trn_drift_idle_windows               no traffic for 120,000 cycles, read drift of
+                                     1 tap per 10,000 cycles, INTERVAL 2,048 and
+                                     READ_THRESHOLD 2: the windows' reads keep the
+                                     read sample points within 2 taps (with the
+                                     defaults two reads per 12,288 cycles follow
+                                     far slower drift only)
+trn_restore_gate_abort_32,           an override of byte 3's gate code, then a GATE
+_64 and _128                         run aborted once the byte has taken coarse
+                                     point 32, 64 or 128, then WL and GATE with the
+                                     byte's preamble out of reach: GATE fails byte
+                                     3 alone, which gets back the point CODE_DATA
+                                     read, in the master copy and the PHY
+trn_restore_gate_override            as above after a clean WL and GATE run and an
+                                     override of 1603: the byte gets back 1603
+trn_restore_gate_override_in_flight  overrides of byte 3's gate code to 1500 and
+                                     1603 just before START of a GATE run with the
+                                     byte out of reach, no grant debt and PULL_IN
+                                     1: 1603 reaches the PHY after START and the
+                                     failed byte keeps 1603
+trn_restore_rd_vref                  every step, byte 5 with 11-tap read eyes at
+                                     its best read Vref (32) and every read Vref
+                                     set to 32 by override: RD_VREF fails byte 5
+                                     alone, which keeps read Vref 32 and the read
+                                     DQS code and deskews of RD_EYE (sample points
+                                     within 1 tap)
+trn_restore_wr_vref and              every step, or every step but WR_EYE, byte 5
+_no_eye                              with 11-tap write eyes at every VrefDQ but the
+                                     mission value and a scan of odd values:
+                                     WR_VREF fails the nine bytes and no bit, no
+                                     write code after the scan but a restore, write
+                                     codes and edges as before the step
+trn_override_in_grant                a PHY that takes each code 15 cycles after it
+                                     is presented, 61-tap write eyes, INTERVAL
+                                     1,000: overrides presented 2 to 15 cycles
+                                     before a window's request are counted in the
+                                     window's center, probes at the override -+ 7,
+                                     the override decided and kept
+trn_override_probe_value             81-tap write eyes, INTERVAL 400: an override
+                                     of the present write DQ code plus or minus 7
+                                     between two windows is the next window's
+                                     center and is kept
+trn_override_at_limit                WRITE_LIMIT 2, a 17-tap eye moved to the limit
+                                     and followed there, an override of the present
+                                     value, then the eye moved two more taps: the
+                                     code follows with no drift flag
+trn_override_run_end                 a PHY that takes each code 15 cycles after it
+                                     is presented, a WR_EYE run whose last write DQ
+                                     codes reach the PHY after its hand-back: the
+                                     first window probes every byte on both sides
+                                     of the code in the PHY and the master copy
+===================================  ==============================================
 
 The write tests use reduced sweeps in CI: N = 4 with vote limit 0 and the
 eyes of the Vref scans in 4-tap steps, with the default Vref scans of 16

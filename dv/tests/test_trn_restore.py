@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 
 from trn_checks import (CI_RD_VREF, CI_SWEEP, CI_WR_VREF, check, masks, report, run_training,
                         setup_training, untrained)
-from trn_env import (STATE_ABORTED, STATE_DONE, STATE_FAILED, STEP_GATE, STEP_NAMES,
+from trn_env import (CTRL_START, STATE_ABORTED, STATE_DONE, STATE_FAILED, STEP_GATE, STEP_NAMES,
                      STEP_RD_VREF, STEP_WL, STEP_WR_EYE, STEP_WR_VREF, TrnEnv, sweep_value,
                      vref_value)
 from trn_phy import (BITS, BYTES, CODE_GATE, CODE_NAMES, CODE_RD_DESKEW, CODE_RD_DQS,
@@ -148,6 +148,52 @@ async def restore_gate_override(dut):
     before = await env.read_code(0, CODE_GATE, GATE_BYTE)
     check(before == 1603, problems, f"override of 1603 reads back {before}")
     await failing_gate(env, problems, 1603)
+    report(env, problems, dut._log)
+
+
+@cocotb.test()
+async def restore_gate_override_in_flight(dut):
+    """Two overrides of byte 3's gate code (1500, then 1603) are written
+    right before START of a GATE run with the byte's preamble out of reach.
+    With no grant debt and one refresh pulled in, the run is granted while
+    the second override still waits out the spacing of gate overrides. The
+    byte fails GATE and must keep 1603, the code the PHY held when the gate
+    sweep began."""
+    problems = []
+    skews = SkewSet(int(cocotb.RANDOM_SEED))
+    env = TrnEnv(dut, skews=skews, watchdog=600_000)
+    await env.reset()
+    await env.program_timing()
+    env.skews.gate_out_of_reach(0, GATE_BYTE)
+    await setup_training(env, steps=1 << STEP_GATE, sweep=SHORT_SWEEP)
+    await env.write("REFRESH", 1)
+    await env.write("IRQ_STATUS", 0xFF)
+
+    since = len(env.core.code_log)
+    await env.write_code(0, CODE_GATE, GATE_BYTE, 1500)
+    await env.write_code(0, CODE_GATE, GATE_BYTE, 1603)
+    await env.write("CTRL", CTRL_START)
+    started = env.core.cycle
+    status = await env.wait_end(400_000, poll=16)
+    check(status.state == STATE_FAILED, problems, f"GATE run ended {status}")
+
+    # The case needs the second override to reach the PHY after START
+    gate_codes = [(when, value) for when, _, kind, index, value in env.core.code_log[since:]
+                  if kind == CODE_GATE and index == GATE_BYTE]
+    dut._log.info("START at cycle %d, first gate codes of byte %d (cycle, value): %s",
+                  started, GATE_BYTE, gate_codes[:4])
+    check([value for _, value in gate_codes[:2]] == [1500, 1603], problems,
+          f"the overrides are not the first gate codes of byte {GATE_BYTE}: {gate_codes[:4]}")
+    check(len(gate_codes) > 1 and gate_codes[1][0] > started, problems,
+          f"1603 reached the PHY before START (cycle {started}): {gate_codes[:2]}")
+    copy = await env.read_code(0, CODE_GATE, GATE_BYTE)
+    held = env.core.settled_codes(0)[CODE_GATE][GATE_BYTE]
+    dut._log.info("byte %d gate code after the run %d in the master copy, %d in the PHY",
+                  GATE_BYTE, copy, held)
+    check(copy == 1603, problems, f"master copy of byte {GATE_BYTE}'s gate code {copy}, "
+          "1603 before the sweep")
+    check(held == 1603, problems, f"PHY holds byte {GATE_BYTE}'s gate code {held}, "
+          "1603 before the sweep")
     report(env, problems, dut._log)
 
 
