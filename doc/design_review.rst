@@ -155,10 +155,11 @@ in that review). Rows T21 to T28 are faults that copies of the hand-over model
 ``model/ow_trn_handover.m`` found in the plan's rules before the RTL was
 written. The training architecture document describes those copies. Rows
 T29 to T40 come from a second review, of the changed plan and the
-specification, one row per finding in that review's order, and row T41
-from a review of the tracker's rule for the source of write DQ codes. The
-table below gives each failing case, its severity, the fix and the test or
-run that covers it. The unmarked tests are in the test lists and pass in
+specification, one row per finding in that review's order. Row T41 comes
+from a review of the tracker's rule for the source of write DQ codes, and
+row T42 from a review of the restore of failing lanes. The table below
+gives each failing case, its severity, the fix and the test or run that
+covers it. The unmarked tests are in the test lists and pass in
 ``make test``, except trn_track_write, which is a listed known issue. Tests
 and checks marked * are planned and not written, as the known issues list.
 The model runs are ``make model``.
@@ -268,4 +269,9 @@ T41   Rank 0 is tracked and the PHY takes each code 15 cycles     high         O
       clears before both transfers, so the tracker left them                   transferred after its end are counted.
       out. After RANKS.LOAD the trained value was 120, and the
       first window moved the code 3 to 5 taps with no drift.
+T42   Two CODE_DATA writes of byte 3's gate code (1500, then      high         A step's shadow copy of the master copy also waits until    trn_restore_gate_override_in_flight
+      1603) just before START of a GATE run with the byte out                  no override of the run's rank is at the code store's input
+      of reach. The second waits out the 36-cycle spacing of                   or in its output register. The step's first sweep code
+      gate overrides, reaches the PHY after the shadow copied                  waits for the copy.
+      1500, and the failed byte was restored to 1500.
 ====  ==========================================================  ===========  ==========================================================  ==============================================

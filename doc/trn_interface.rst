@@ -1075,7 +1075,10 @@ WR_VREF
 
 A lane that fails a step keeps, in the master copy and in the PHY, the codes
 it had before that step, and is skipped in every later sweep of the run.
-Every remaining step and rank still runs.
+Every remaining step and rank still runs. A step's codes before it are taken
+once every earlier code of the rank has reached the PHY, including an
+override accepted before START, and the step's first sweep code waits for
+that.
 
 8.5 Fail masks
 --------------

@@ -130,7 +130,9 @@ and registers the value. ``access.code_value`` follows CODE_SEL and every
 transfer one cycle later, and reads 0 for kind 7 or an index out of range.
 The rank read gives the sequencer every byte code and deskew of the rank on
 ``master.rank``. It is a multiplexer over the flops with no register, so a
-transfer shows on it in the next cycle.
+transfer shows on it in the next cycle. ``master.override_held`` is set,
+with no register, while the override input is valid with a code of that
+rank or a slot of the output register holds an override of it.
 
 4 Edges and fail masks
 ======================

@@ -145,12 +145,17 @@ A lane that fails keeps the codes it had before the step. The code store
 gives the sequencer every code of one rank (``master``, the rank of the
 run) as a multiplexer over its flops. When a step begins, the shadow waits
 until the emitter has settled, so every code of the earlier steps has been
-taken by the PHY, and then copies the rank's codes of the step's byte kind,
-its read DQS or write DQ delays and its read or write deskews into
-registers. Overrides are refused and tracking leaves a rank alone while it
-is trained, so these are the values the PHY holds, including those set by an
-override, a tracking step or an aborted sweep. A phase of a step waits while
-the shadow is busy. The result jobs write the shadow value to a failing lane
+taken by the PHY, and until ``master.override_held`` is low. That flag is
+set while an override of the rank waits at the code store's input or in its
+output register. An override accepted before START can still be there when
+the run's first step begins, and would otherwise reach the PHY after the
+copy. The shadow then copies the rank's codes of the step's byte kind, its
+read DQS or write DQ delays and its read or write deskews into registers.
+CODE_DATA writes to a rank in training are refused and tracking leaves such
+a rank alone, so these are the values the PHY holds, including those set by
+an override, a tracking step or an aborted sweep. A phase of a step waits
+while the shadow is busy, so no sweep code of the step goes out before the
+held override. The result jobs write the shadow value to a failing lane
 and the new value to the others. The final eye of a Vref step takes no new
 copy. A byte that fails a Vref scan gets back its read Vref and its read DQS
 or write DQ delay, which the scan's eye sweeps moved, and is skipped by the
