@@ -31,13 +31,13 @@ ow_trn_eye    576-bit compare against regenerated data, write-leveling and
 ow_trn_track  Read and gate votes with their epochs, steps, drift limits,
               window probe codes and decisions
 ow_trn_codes  Code channel arbiter and output register, master copy of every
-              code, eye edges and fail masks in RAM
+              code, eye edges in RAM and fail masks
 ow_trn_regs   APB slave, settings, status, interrupt, overrides and result
               access
 ============  ================================================================
 
 The BIST's library is used unchanged: the elastic buffer and FIFO on every
-channel that can stall, the RAM wrappers for the master copy, and the bound
+channel that can stall, the RAM wrapper for the eye edges, and the bound
 handshake and queue checkers.
 
 ::
@@ -181,9 +181,10 @@ code before it, so it is dropped when a sweep code or an override of the
 same code is transferred first. The override buffer is held from a window's
 request to its hand-back or refusal. The transfer
 updates the master copy in the same cycle, and the applied monitor tells the
-sequencer and the tracker the code and its source. The master copy, the eye edges and
-the fail masks are held in RAM behind the library's 1R1W wrapper and are
-cleared by a walk after reset.
+sequencer and the tracker the code and its source. The master copy and the
+fail masks are flops cleared by the reset. The eye edges are held in RAM
+behind the library's 1R1W wrapper, and a flop per entry makes an entry that
+was never written since reset read as zero.
 
 7 Protocol model
 ================
