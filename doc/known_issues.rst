@@ -61,10 +61,11 @@ weakness  Run codes after the hand-back       A run can end with up to two of it
 weakness  Returns with no tag                 A burst that returns while the tag queue is empty (only after a block reset or a protocol fault) goes to the controller and is also shown to the eye unit and the tracker with a zero tag, so the tracker can count it as a vote of a rank-0 controller read.
 weakness  Controller read rank queue          The DFI path keeps the ranks of up to 32 decoded controller reads. A 33rd read in flight is lost without a protocol error, and only the first RD of a DFI cycle is decoded.
 weakness  Trainer data at the controller      The DFI path registers every returned burst toward the controller, so the data of the block's own reads appears on ctl_dfi_rddata while ctl_dfi_rddata_valid is low.
+weakness  Override in flight at START       trn_restore_gate_override_in_flight reaches the case only by timing. With seed 38 the second override reaches the PHY about four cycles after the point where the shadow would copy without the override flag, so a faster grant or a slower START write can let the test pass on a design without the flag. The test checks that the override reaches the PHY after START, but not that it arrives after the step begins.
 weakness  Code store testbench                ow_trn_codes has no testbench of its own. Its arbiter, output register, master copy and record storage are tested only through the top-level tests.
 check     Review rows without their test      Rows T18 (the proof of the epoch filter), T22, T23, T24, T25, T26, T27, T29 (the split of the write Vref scan), T30, T34 and T36 of the training block's design review table name tests that are planned and not written. Their fixes are in the specification and the RTL, and are tested only as far as the other tests named in each row reach them.
 check     Accuracy over 100 skew sets         ``make trn-full`` ran the 100 skew sets with no miss on the RTL of an earlier commit, before the last changes of the code channel, the tracker and the sequencer. On the final RTL sets 1 to 24 were run again and pass. The other 76 were not run again.
 check     Coverage of the training block      ``make coverage`` runs the BIST's lists only. Line and branch coverage of the training block is not measured in CI. The unit testbenches of ow_trn_cmd and ow_trn_track measured 100% and 91% line coverage of their units, the tracker before its last changes.
 check     Proofs of the training block        The ownership, tag queue, epoch filter and code range properties are concurrent assertions in the bound checkers, run in every simulation. No SymbiYosys proof of the training block exists yet.
-check     Layout of the training block        Only ``make synth-trn`` was run (126,869 cells). The block is larger than 40,000 cells, so its layout would run unit by unit. ``make pnr`` and the gate-level run do not cover it.
+check     Layout of the training block        Only ``make synth-trn`` was run (126,979 cells). The block is larger than 40,000 cells, so its layout would run unit by unit. ``make pnr`` and the gate-level run do not cover it.
 ========  ==================================  ==================================================
