@@ -55,22 +55,23 @@ Kind      Item                                Reason
 test      trn_track_write                     The write sample points reach 3 taps from the moving center, against the target of 2. A window moves a byte only when one of its probes fails, and the probes sit GUARD taps inside the trained half eye, so the error grows to GUARD plus the sampling jitter and the deskew residue of the bit before the rank's next window corrects it. The test runs a fifth of the target's length.
 target    Write tracking                      ``make trn-full`` (trn_track_write_full, 600,000 cycles, two ranks, 1 tap per 50,000 cycles) measures a worst write sample point of 3 taps in 1,091 of 5,452 samples, against the target of 2, with windows of 92 cycles taking 0.74% of the cycles and no mission error. Two settings were tried: GUARD 4 left 4 taps and GUARD 1, now the reset value, leaves 3.
 weakness  Window length margin                A tracking window takes 92 cycles from the grant to the release against the bound of 96, with the PHY model's read latency of 8 cycles. The specification allows the PHY a read latency of up to 30 cycles, and each cycle of latency lengthens the window by one, so a PHY slower than about 12 cycles makes the window longer than 96 cycles. No window test runs at a longer latency.
-weakness  Restore of a failing lane           A lane that fails a step gets back the codes that the sequencer itself last wrote for it (zero after reset). A code changed since by a software override or a tracking step is not known to the sequencer, so the lane returns to the older value. The write-leveling cycle select takes its base from the same copy when write leveling is not part of the run.
 weakness  Epoch width                         The code epoch is two bits wide. It is exact only under the specification's spacing of read-code overrides of at least 36 cycles. Four overrides of one byte within one read round trip could let one old burst vote once.
 weakness  Read tracking without reads         Two window reads per interval follow read drift of about one tap per 197,000 cycles at the default settings with two ranks, so the read-tracking target needs mission reads (at least one burst per 16 cycles to each tracked rank, as the specification states). trn_drift_idle_windows shows the windows keeping reads centered with no mission traffic at an interval of 2,048 cycles and a threshold of 2, not at the defaults.
 weakness  Refresh contract in the testbench   The controller model resumes its refresh schedule with nothing postponed after the hand-back of a training grant, where the specification's contract counts one refresh as postponed. The DRAM model allows one refresh beyond the eight owed or pulled in, because its interval grid has another phase than the block's and the controller's.
 weakness  Training runs back to back          The grant debt rule of the training interface specification, section 7.1, takes the controller's count of postponed refreshes as what the DRAM is owed. After a hand-back the controller does not know of the refreshes the block pulled in, so a second run granted within about eight refresh intervals pays GRANT_DEBT again and can leave the DRAM up to 16 refreshes ahead, where DDR4 allows 8. With the defaults and a controller model that keeps its refreshes current, a GATE run aborted after about 1,000 cycles and followed at once by a WL and GATE run left the DRAM model 16 refreshes pulled in. The trn_restore_gate tests therefore let the controller ack the first run with eight refreshes postponed.
-weakness  Cycle select without WL           The training interface specification, section 8.4, builds the WL_CYCLE candidates from the code that WL leveled and does not say which code is their base when WL is not part of the run. No test checks the candidates of a WL_CYCLE run without WL, so the base taken in that case is not tested.
+weakness  Cycle select without WL             The training interface specification, section 8.4, builds the WL_CYCLE candidates from the code that WL leveled and does not say which code is their base when WL is not part of the run. The block takes the WL codes that the master copy holds when WL_CYCLE begins. trn_seq_restore_master checks this in the sequencer's testbench after an override of one leveled code, and no top-level test checks it.
+weakness  Final eye with every byte skipped   After a Vref scan that fails every unskipped byte (a failed write scan always does), the final eye still runs its sweep with every byte skipped. It issues the reads, or the writes and reads, of all its points and transfers no code, so such a run takes the time of one more eye sweep than it needs. trn_seq_write_vref_restore checks that this sweep skips every byte and transfers no code.
 weakness  Hand-over model cut down            The Murphi model of the hand-over has no cycle timing. It leaves out the DRAM's refresh interval phase, the second window probe, code values, drift limits, overrides during a training run and reset.
 weakness  Run codes after the hand-back       A run can end with up to two of its codes still waiting in the code output register, because the transfer wait before a hand-back applies only to tracking windows. With a PHY that takes each code 15 cycles after it is presented, the last write DQ code of a WR_EYE run reached the PHY 16 cycles after the hand-back (trn_override_run_end). Until then STATUS shows the run ended while CODE_DATA and the PHY still hold the previous value of that code. The tracker counts such codes when they arrive.
 weakness  Returns with no tag                 A burst that returns while the tag queue is empty (only after a block reset or a protocol fault) goes to the controller and is also shown to the eye unit and the tracker with a zero tag, so the tracker can count it as a vote of a rank-0 controller read.
 weakness  Controller read rank queue          The DFI path keeps the ranks of up to 32 decoded controller reads. A 33rd read in flight is lost without a protocol error, and only the first RD of a DFI cycle is decoded.
 weakness  ABORT one cycle before an ack       An ack first sampled high in the cycle after the access cycle of an ABORT write finds the run already withdrawn, yet the DFI handshake takes it: ``phymstr_req`` stays high in that cycle and the next and falls in the third cycle after the access cycle. A controller that keeps the contract of the training interface specification, section 3.3, counts the grant as taken, but the block hands back without a command, so the refresh debt is not paid and the controller resumes with one refresh counted as postponed while the DRAM still owes those postponed before the ack. A throwaway probe run with the ack in that cycle saw no DRAM command and STATE ABORTED, while acks one cycle earlier or later behaved as specified. No test covers the case.
 weakness  Trainer data at the controller      The DFI path registers every returned burst toward the controller, so the data of the block's own reads appears on ctl_dfi_rddata while ctl_dfi_rddata_valid is low.
+weakness  Override in flight at START       trn_restore_gate_override_in_flight reaches the case only by timing. With seed 38 the second override reaches the PHY about four cycles after the point where the shadow would copy without the override flag, so a faster grant or a slower START write can let the test pass on a design without the flag. The test checks that the override reaches the PHY after START, but not that it arrives after the step begins.
 weakness  Code store testbench                ow_trn_codes has no testbench of its own. Its arbiter, output register, master copy and record storage are tested only through the top-level tests.
 check     Review rows without their test      Rows T18 (the proof of the epoch filter), T22, T23, T24, T25, T26, T27, T29 (the split of the write Vref scan), T30, T34 and T36 of the training block's design review table name tests that are planned and not written. Their fixes are in the specification and the RTL, and are tested only as far as the other tests named in each row reach them.
 check     Accuracy over 100 skew sets         ``make trn-full`` ran the 100 skew sets with no miss on the RTL of an earlier commit, before the last changes of the code channel, the tracker and the sequencer. On the final RTL sets 1 to 24 were run again and pass. The other 76 were not run again.
 check     Coverage of the training block      ``make coverage`` runs the BIST's lists only. Line and branch coverage of the training block is not measured in CI. The unit testbenches of ow_trn_cmd and ow_trn_track measured 100% and 91% line coverage of their units, the tracker before its last changes.
 check     Proofs of the training block        The ownership, tag queue, epoch filter and code range properties are concurrent assertions in the bound checkers, run in every simulation. No SymbiYosys proof of the training block exists yet.
-check     Layout of the training block        Only ``make synth-trn`` was run (126,869 cells). The block is larger than 40,000 cells, so its layout would run unit by unit. ``make pnr`` and the gate-level run do not cover it.
+check     Layout of the training block        Only ``make synth-trn`` was run (126,979 cells). The block is larger than 40,000 cells, so its layout would run unit by unit. ``make pnr`` and the gate-level run do not cover it.
 ========  ==================================  ==================================================

@@ -25,7 +25,8 @@ ow_trn_codes          arbiter, lane checks, dropped steps, override spacing,
                       applied monitor
 ow_trn_codes_pkg      lane compare
 ow_trn_codes_out      two-slot output buffer with the source of each code
-ow_trn_codes_store    master copy of the seven code kinds, register read
+ow_trn_codes_store    master copy of the seven code kinds, register read,
+                      rank read for the sequencer
 ow_trn_codes_record   eye edges (ow_ram_1r1w) and fail masks, register reads
 ====================  =======================================================
 
@@ -46,6 +47,8 @@ applied    modp.  ow_trn_applied_if.codes   valid in each cycle of a transfer,
                                             waiting while a slot holds a code
 record     modp.  ow_trn_record_if.sink     edges, fail masks and their clear
 access     modp.  ow_trn_access_if.codes    register reads
+master     modp.  ow_trn_master_if.codes    every code of one rank, to the
+                                            sequencer
 =========  =====  ========================  ===================================
 
 2 Arbiter and output register
@@ -125,6 +128,11 @@ writes nothing (the bound checker reports it). A register read selects the
 entry with an AND-OR over the entries, so no index runs past an array end,
 and registers the value. ``access.code_value`` follows CODE_SEL and every
 transfer one cycle later, and reads 0 for kind 7 or an index out of range.
+The rank read gives the sequencer every byte code and deskew of the rank on
+``master.rank``. It is a multiplexer over the flops with no register, so a
+transfer shows on it in the next cycle. ``master.override_held`` is set,
+with no register, while the override input is valid with a code of that
+rank or a slot of the output register holds an override of it.
 
 4 Edges and fail masks
 ======================

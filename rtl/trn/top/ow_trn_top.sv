@@ -123,6 +123,7 @@ module ow_trn_top
   ow_trn_code_if code_override ();
   ow_trn_code_if code_phy ();
   ow_trn_applied_if code_applied ();
+  ow_trn_master_if master ();
 
   // ==========================================================================
   // DFI fields by phase
@@ -215,7 +216,8 @@ module ow_trn_top
       .sweep  (code_sweep.source),
       .record (record.source),
       .window (window.seq),
-      .applied(code_applied.monitor)
+      .applied(code_applied.monitor),
+      .master (master.seq)
   );
 
   // ==========================================================================
@@ -316,7 +318,8 @@ module ow_trn_top
       .phy     (code_phy.source),
       .applied (code_applied.codes),
       .record  (record.sink),
-      .access  (access.codes)
+      .access  (access.codes),
+      .master  (master.codes)
   );
 
 endmodule
