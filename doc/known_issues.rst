@@ -58,7 +58,7 @@ weakness  Window length margin                A tracking window takes 92 cycles 
 weakness  Epoch width                         The code epoch is two bits wide. It is exact only under the specification's spacing of read-code overrides of at least 36 cycles. Four overrides of one byte within one read round trip could let one old burst vote once.
 weakness  Read tracking without reads         Two window reads per interval follow read drift of about one tap per 197,000 cycles at the default settings with two ranks, so the read-tracking target needs mission reads (at least one burst per 16 cycles to each tracked rank, as the specification states). trn_drift_idle_windows shows the windows keeping reads centered with no mission traffic at an interval of 2,048 cycles and a threshold of 2, not at the defaults.
 weakness  Refresh contract in the testbench   The controller model resumes its refresh schedule with nothing postponed after the hand-back of a training grant, where the specification's contract counts one refresh as postponed. The DRAM model allows one refresh beyond the eight owed or pulled in, because its interval grid has another phase than the block's and the controller's.
-weakness  Training runs back to back          The grant debt rule of the training interface specification, section 7.1, takes the controller's count of postponed refreshes as what the DRAM is owed. After a hand-back the controller does not know of the refreshes the block pulled in, so a second run granted within about eight refresh intervals pays GRANT_DEBT again and can leave the DRAM up to 16 refreshes ahead, where DDR4 allows 8. With the defaults and a controller model that keeps its refreshes current, a GATE run aborted after about 1,000 cycles and followed at once by a WL and GATE run left the DRAM model 16 refreshes pulled in. The trn_restore_gate tests therefore let the controller ack the first run with eight refreshes postponed.
+weakness  Training runs back to back          The DRAM model counts every refresh pulled in and flags more than eight, where DDR4 allows more without credit for those beyond eight (training interface specification, section 7.1). A second run granted soon after a first can leave the DRAM further ahead, because the controller does not count the refreshes a run pulled in. A GATE run aborted after about 1,000 cycles and followed at once by a WL and GATE run left the model 16 refreshes pulled in, so the trn_restore_gate tests let the controller ack the first run with eight refreshes postponed.
 weakness  Cycle select without WL             The training interface specification, section 8.4, builds the WL_CYCLE candidates from the code that WL leveled and does not say which code is their base when WL is not part of the run. The block takes the WL codes that the master copy holds when WL_CYCLE begins. trn_seq_restore_master checks this in the sequencer's testbench after an override of one leveled code, and no top-level test checks it.
 weakness  Final eye with every byte skipped   After a Vref scan that fails every unskipped byte (a failed write scan always does), the final eye still runs its sweep with every byte skipped. It issues the reads, or the writes and reads, of all its points and transfers no code, so such a run takes the time of one more eye sweep than it needs. trn_seq_write_vref_restore checks that this sweep skips every byte and transfers no code.
 weakness  Hand-over model cut down            The Murphi model of the hand-over has no cycle timing. It leaves out the DRAM's refresh interval phase, the second window probe, code values, drift limits, overrides during a training run and reset.
@@ -67,7 +67,7 @@ weakness  Returns with no tag                 A burst that returns while the tag
 weakness  Controller read rank queue          The DFI path keeps the ranks of up to 32 decoded controller reads. A 33rd read in flight is lost without a protocol error, and only the first RD of a DFI cycle is decoded.
 weakness  ABORT one cycle before an ack       An ack first sampled high in the cycle after the access cycle of an ABORT write finds the run already withdrawn, yet the DFI handshake takes it: ``phymstr_req`` stays high in that cycle and the next and falls in the third cycle after the access cycle. A controller that keeps the contract of the training interface specification, section 3.3, counts the grant as taken, but the block hands back without a command, so the refresh debt is not paid and the controller resumes with one refresh counted as postponed while the DRAM still owes those postponed before the ack. A throwaway probe run with the ack in that cycle saw no DRAM command and STATE ABORTED, while acks one cycle earlier or later behaved as specified. No test covers the case.
 weakness  Trainer data at the controller      The DFI path registers every returned burst toward the controller, so the data of the block's own reads appears on ctl_dfi_rddata while ctl_dfi_rddata_valid is low.
-weakness  Override in flight at START       trn_restore_gate_override_in_flight reaches the case only by timing. With seed 38 the second override reaches the PHY about four cycles after the point where the shadow would copy without the override flag, so a faster grant or a slower START write can let the test pass on a design without the flag. The test checks that the override reaches the PHY after START, but not that it arrives after the step begins.
+weakness  Override in flight at START         trn_restore_gate_override_in_flight reaches the case only by timing. With seed 38 the second override reaches the PHY about four cycles after the point where the shadow would copy without the override flag, so a faster grant or a slower START write can let the test pass on a design without the flag. The test checks that the override reaches the PHY after START, but not that it arrives after the step begins.
 weakness  Code store testbench                ow_trn_codes has no testbench of its own. Its arbiter, output register, master copy and record storage are tested only through the top-level tests.
 check     Review rows without their test      Rows T18 (the proof of the epoch filter), T22, T23, T24, T25, T26, T27, T29 (the split of the write Vref scan), T30, T34 and T36 of the training block's design review table name tests that are planned and not written. Their fixes are in the specification and the RTL, and are tested only as far as the other tests named in each row reach them.
 check     Accuracy over 100 skew sets         ``make trn-full`` ran the 100 skew sets with no miss on the RTL of an earlier commit, before the last changes of the code channel, the tracker and the sequencer. On the final RTL sets 1 to 24 were run again and pass. The other 76 were not run again.
