@@ -35,6 +35,10 @@ set_thread_count $threads
 set_design_rules -same_polarity
 read_rtl -top $top {*}[read_list $filelist]
 link_design $top
+
+# The constraints tell the units apart by the design name, as the router
+# gives it.
+set ::env(DESIGN_NAME) $top
 read_sdc $sdc
 
 # Synthesis
