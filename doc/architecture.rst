@@ -19,13 +19,14 @@ Unit      Contents
 ow_regs   APB slave, control and status, interrupt, program store, windows,
           address map and its check, forwarding of failure-map reads
 ow_seq    Program execution, the address walk at one step a cycle, run state
-ow_addr   Map encoder for steps, decoder for read returns and for the firewall
+ow_addr   Map encoder for steps, decoder for read returns
 ow_issue  Contexts, per-step op order, fences, pickers, ID free lists, read
           and write trackers, write data generation and the AW/W fork
 ow_cmp    Expected data regeneration and the 576-bit compare
 ow_fmap   Counters, storm summaries, row table and the 256-record log
 ow_share  ID prefixing, arbitration, write order, in-flight tracking, local
-          error responses, modes and the BIST soft reset
+          error responses, modes, the BIST soft reset and the firewall with
+          its own map decoders
 ========  ====================================================================
 
 The BIST path runs from ow_seq through the ow_addr encoder and ow_issue to
@@ -287,7 +288,10 @@ ID is outstanding at the controller.
 
 The firewall decodes rank and row of each mission head through the map in
 every cycle and compares them with the closed windows of the grant cycle, so
-a map change is seen by heads that were loaded before it.
+a map change is seen by heads that were loaded before it. ow_share holds its
+own map decoders for this, so the decode, the window compare and the grant
+form one path inside the unit and are timed as one path when the unit is
+laid out alone.
 BIST requests enter a two-slot stage in ow_share. The address at the stage
 input is decoded and compared with the four active windows and the four held
 slots, and the eight hits are stored with the request. The stage head is

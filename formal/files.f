@@ -23,4 +23,5 @@ ow_share_bucket.sv
 ow_share_stage.sv
 ow_share_online.sv
 ow_share_status.sv
+ow_addr_dec.sv
 ow_share.sv

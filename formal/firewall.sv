@@ -72,7 +72,6 @@ module formal_firewall
     input logic [         1:0] ddr_bresp
 );
 
-  localparam int unsigned LANES = 6;
   localparam int unsigned RANK_LSB = 29;
   localparam int unsigned ROW_LSB = 12;
   localparam logic [11:0] BUCKET_ONE = 12'h100;
@@ -85,7 +84,6 @@ module formal_firewall
   ow_run_if run ();
   ow_share_ctl_if ctl ();
   ow_bist_axi_if bist ();
-  ow_fwdec_if fwdec ();
   ow_axi_if #(.ID_W(MISSION_ID_W)) tm ();
   ow_axi_if #(.ID_W(MISSION_ID_W)) cpu ();
   ow_axi_if #(.ID_W(DDR_ID_W)) ddr ();
@@ -97,7 +95,6 @@ module formal_firewall
       .run  (run),
       .ctl  (ctl),
       .bist (bist),
-      .fwdec(fwdec),
       .tm   (tm),
       .cpu  (cpu),
       .ddr  (ddr)
@@ -133,13 +130,25 @@ module formal_firewall
     end
   end
 
+  // Fixed map: rank from bits [30:29], row from [28:12]
+  function automatic map_t fixed_map();
+    map_t selects = '0;
+    for (int index = 0; index < ROW_W; index++) begin
+      selects[PHYS_ROW_LSB+index] = MAP_SEL_W'(ROW_LSB + index);
+    end
+    for (int index = 0; index < RANK_W; index++) begin
+      selects[PHYS_RANK_LSB+index] = MAP_SEL_W'(RANK_LSB + index);
+    end
+    return selects;
+  endfunction
+
   // Configuration
   assign cfg.mode             = mode;
   assign cfg.seed             = '0;
   assign cfg.bg_word          = '0;
   assign cfg.geometry         = '0;
   assign cfg.ranges           = '0;
-  assign cfg.map              = '0;
+  assign cfg.map              = fixed_map();
   assign cfg.diag_index       = '0;
   assign cfg.weight_tm        = weight[PORT_TM];
   assign cfg.weight_cpu       = weight[PORT_CPU];
@@ -163,12 +172,6 @@ module formal_firewall
   assign run.engine_idle      = engine_idle;
   assign run.windows_busy     = windows_busy;
   assign ctl.soft_reset       = soft_reset;
-
-  // Map decode with a fixed map: rank from bits [30:29], row from [28:12]
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_decode
-    assign fwdec.rank[lane] = fwdec.addr[lane][RANK_LSB+:RANK_W];
-    assign fwdec.row[lane]  = fwdec.addr[lane][ROW_LSB+:ROW_W];
-  end
 
   // BIST port
   assign bist.ar_valid = bist_ar_valid;

@@ -65,7 +65,6 @@ module formal_route
   ow_run_if run ();
   ow_share_ctl_if ctl ();
   ow_bist_axi_if bist ();
-  ow_fwdec_if fwdec ();
   ow_axi_if #(.ID_W(MISSION_ID_W)) tm ();
   ow_axi_if #(.ID_W(MISSION_ID_W)) cpu ();
   ow_axi_if #(.ID_W(DDR_ID_W)) ddr ();
@@ -77,7 +76,6 @@ module formal_route
       .run  (run),
       .ctl  (ctl),
       .bist (bist),
-      .fwdec(fwdec),
       .tm   (tm),
       .cpu  (cpu),
       .ddr  (ddr)
@@ -112,8 +110,6 @@ module formal_route
   assign run.halt             = 1'b0;
   assign run.engine_idle      = 1'b1;
   assign ctl.soft_reset       = soft_reset;
-  assign fwdec.rank           = '0;
-  assign fwdec.row            = '0;
 
   // BIST port
   assign bist.ar_valid        = bist_ar_valid;

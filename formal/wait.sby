@@ -43,5 +43,6 @@ files.f
 ../rtl/share/ow_share_stage.sv
 ../rtl/share/ow_share_online.sv
 ../rtl/share/ow_share_status.sv
+../rtl/addr/ow_addr_dec.sv
 ../rtl/share/ow_share.sv
 wait.sv

@@ -10,15 +10,15 @@ Owerri-MBIST ow_addr
 ========
 
 ow_addr applies the bit-select map of the interface specification (section
-5.2) in three places: it encodes the physical address of each step into its
-AXI address, decodes the AXI address of each returning read, and decodes
-rank and row of four mission addresses for the firewall. The modules are
+5.2) in two places: it encodes the physical address of each step into its
+AXI address and decodes the AXI address of each returning read. The decoder
+module is also instantiated by ow_share for the firewall. The modules are
 listed in the table below.
 
 ============  ===============================================================
 Module        Function
 ============  ===============================================================
-ow_addr       Step buffer, return register, firewall lanes
+ow_addr       Step buffer, return register
 ow_addr_enc   Physical to AXI address, combinational
 ow_addr_dec   AXI to physical address, combinational
 ============  ===============================================================
@@ -35,7 +35,6 @@ step_in    ow_step_if.sink      steps from the sequencer
 step_out   ow_step_if.source    steps with ``addr`` filled, to issue
 ret_in     ow_rret_if.sink      read returns from issue
 ret_out    ow_rdec_if.source    decoded read returns, to compare
-fwdec      ow_fwdec_if.map      four mission addresses in, rank and row out
 =========  ===================  ==============================================
 
 2 Encoder
@@ -48,7 +47,7 @@ elastic buffer, so ``step_in.ready`` and ``step_out.valid`` come from flops,
 the stage passes one step a cycle, and a step appears on ``step_out`` one
 cycle after it is accepted.
 
-3 Decoders
+3 Decoder
 ==========
 
 Physical bit *i* is AXI bit ``sel[i]``, and a select above 39 gives zero.
@@ -56,10 +55,6 @@ Read returns pass through one register with no stall. ``ret_in.ready`` is tied
 high, ``ret_out.valid`` is ``ret_in.valid`` one cycle later, and
 ``ret_out.ready`` is not used. Every field other than the address is passed
 along unchanged. Only the valid flop is reset.
-
-The four firewall lanes (traffic manager AR and AW, CPU AR and AW) are
-decoded combinationally, so the firewall sees rank and row in the cycle of
-the request.
 
 4 Verification
 ==============
@@ -73,7 +68,7 @@ are listed in the table below and run under ``make test``.
 Test              Scope
 ================  ===========================================================
 reset_map         the reset map of the specification: 150 steps encoded under
-                  backpressure, decoded returns, 50 firewall cycles
+                  backpressure, decoded returns
 random_maps       the same for 8 random maps that pass the map check
 reset_mid_stream  reset with steps buffered, a step and a return in the
                   first cycle after it

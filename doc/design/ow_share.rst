@@ -58,8 +58,9 @@ Port     Dir    Type                       Description
 =======  =====  =========================  ==================================
 clk      in     1                          320 MHz clock
 rst_n    in     1                          block reset, synchronous
-cfg      modp.  ow_cfg_if.unit             ``mode``, ``weight_tm``,
-                                           ``weight_cpu``, ``share``,
+cfg      modp.  ow_cfg_if.unit             ``mode``, ``map``,
+                                           ``weight_tm``, ``weight_cpu``,
+                                           ``share``,
                                            ``windows``, ``window_commit``,
                                            ``window_changed``, ``window_new``
 run      modp.  ow_run_if.share            ``run_active``, ``engine_idle``
@@ -73,8 +74,6 @@ ctl      modp.  ow_share_ctl_if.share      soft reset in, soft reset busy,
                                            and event, drain busy, held
                                            windows, BIST outstanding out
 bist     modp.  ow_bist_axi_if.slave       BIST AR, AW, W, R and B
-fwdec    modp.  ow_fwdec_if.share          six request addresses out, their
-                                           rank and row in
 tm       modp.  ow_axi_if.slave            traffic manager port
 cpu      modp.  ow_axi_if.slave            control CPU port
 ddr      modp.  ow_axi_if.master           controller port
@@ -311,9 +310,11 @@ counts from its grant until its response leaves for the port.
 7.1 Decode lanes
 ----------------
 
-Six lanes carry request addresses to the map decoder of ow_addr, which
-returns rank and row in the same cycle. The lanes are listed in the table
-below.
+Six lanes carry request addresses to six instances of the map decoder
+``ow_addr_dec`` inside ow_share, which give rank and row under ``cfg.map`` in
+the same cycle. ow_share_online sends the addresses and takes the results
+through an ``ow_fwdec_if`` local to ow_share. The lanes are listed in the
+table below.
 
 ====  ===========================================
 Lane  Address
@@ -568,11 +569,11 @@ BIST port, and answers as a controller that reorders across IDs, interleaves
 R beats of different IDs and stalls every channel at random. It checks AXI
 same-ID order on every R and B, the fields of every request at the
 controller, every W beat against the master's data, and the BIST responses.
-The testbench decodes the lanes with ``ow_addr_dec`` and the reset map. The
-window, commit, engine idle and busy window inputs are taken only when
-``windows_driven`` is set. Other tests get one window over all of rank 3 and
-the BIST lanes decode into it, so those tests run their BIST traffic in
-online mode unchanged. Unless a test drives the busy mask, the window tests
+The testbench gives the reset map. The window, commit, engine idle and busy
+window inputs are taken only when ``windows_driven`` is set. Other tests get
+one window over all of rank 3. Their BIST addresses are moved into rank 3 on
+the way into ow_share and back out of it on the way to the controller, so
+those tests run their BIST traffic in online mode unchanged. Unless a test drives the busy mask, the window tests
 mark every window busy while the engine or the BIST model holds an op.
 
 The checker ``ow_share_chk`` is bound in and carries the handshake, count and

@@ -3,7 +3,6 @@ rtl/if/ow_cfg_if.sv
 rtl/if/ow_step_if.sv
 rtl/if/ow_rret_if.sv
 rtl/if/ow_rdec_if.sv
-rtl/if/ow_fwdec_if.sv
 rtl/if/ow_run_if.sv
 rtl/lib/ow_eb.sv
 -f rtl/addr/addr.f

@@ -22,10 +22,6 @@ module ow_addr_tb
     output logic                             ret_out_valid,
     input  logic                             ret_out_ready,
     output logic [$bits(read_decoded_t)-1:0] ret_out,
-    // Firewall lanes
-    input  logic [         6*AXI_ADDR_W-1:0] fw_addr,
-    output logic [             6*RANK_W-1:0] fw_rank,
-    output logic [              6*ROW_W-1:0] fw_row,
     // Idle flag
     output logic                             addr_idle
 );
@@ -35,7 +31,6 @@ module ow_addr_tb
   ow_step_if step_out_bus ();
   ow_rret_if ret_in_bus ();
   ow_rdec_if ret_out_bus ();
-  ow_fwdec_if fw_bus ();
   ow_run_if run ();
 
   // ==========================================================================
@@ -76,9 +71,6 @@ module ow_addr_tb
   assign ret_out_bus.ready    = ret_out_ready;
   assign ret_out              = ret_out_bus.ret;
 
-  assign fw_bus.addr          = fw_addr;
-  assign fw_rank              = fw_bus.rank;
-  assign fw_row               = fw_bus.row;
   assign addr_idle            = run.addr_idle;
 
   // ==========================================================================
@@ -92,7 +84,6 @@ module ow_addr_tb
       .step_out(step_out_bus.source),
       .ret_in  (ret_in_bus.sink),
       .ret_out (ret_out_bus.source),
-      .fwdec   (fw_bus.map),
       .run     (run.addr)
   );
 

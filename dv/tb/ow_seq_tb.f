@@ -6,7 +6,6 @@ rtl/if/ow_run_if.sv
 rtl/if/ow_step_if.sv
 rtl/if/ow_rret_if.sv
 rtl/if/ow_rdec_if.sv
-rtl/if/ow_fwdec_if.sv
 rtl/lib/ow_eb.sv
 -f rtl/seq/seq.f
 -f rtl/addr/addr.f

@@ -69,7 +69,6 @@ module ow_seq_tb
   ow_step_if step_bus ();
   ow_rret_if ret_in_bus ();
   ow_rdec_if ret_out_bus ();
-  ow_fwdec_if fw_bus ();
 
   // ==========================================================================
   // Configuration
@@ -166,11 +165,10 @@ module ow_seq_tb
       .step (walk_bus.source)
   );
 
-  // Returns and firewall lanes are not used here
+  // Returns are not used here
   assign ret_in_bus.valid  = 1'b0;
   assign ret_in_bus.ret    = '0;
   assign ret_out_bus.ready = 1'b1;
-  assign fw_bus.addr       = '0;
 
   ow_addr u_addr (
       .clk     (clk),
@@ -180,7 +178,6 @@ module ow_seq_tb
       .step_out(step_bus.source),
       .ret_in  (ret_in_bus.sink),
       .ret_out (ret_out_bus.source),
-      .fwdec   (fw_bus.map),
       .run     (run.addr)
   );
 

@@ -37,10 +37,6 @@ module ow_share_tb
     output logic                    bist_outstanding,
     output logic                    drain_busy,
     output logic [     WINDOWS-1:0] windows_closed,
-    output logic [  AXI_ADDR_W-1:0] fwdec_addr0,
-    output logic [  AXI_ADDR_W-1:0] fwdec_addr1,
-    output logic [  AXI_ADDR_W-1:0] fwdec_addr2,
-    output logic [  AXI_ADDR_W-1:0] fwdec_addr3,
     input  logic                    bist_ar_valid,
     output logic                    bist_ar_ready,
     input  logic [   BIST_ID_W-1:0] bist_ar_id,
@@ -197,7 +193,6 @@ module ow_share_tb
   // The map is the reset map of the interface specification. With the window
   // inputs not driven, the set holds one window over all of rank 3, no commit
   // comes and the engine is idle.
-  localparam int unsigned DECODE_LANES = 6;
   localparam int unsigned AXI_COL = 6;
   localparam int unsigned AXI_BG = 13;
   localparam int unsigned AXI_BA = 15;
@@ -213,6 +208,12 @@ module ow_share_tb
   localparam window_t [WINDOWS-1:0] DEFAULT_WINDOWS = {
     DEFAULT_WINDOW, {(WINDOWS - 1) {window_t'('0)}}
   };
+
+  // Undriven, the BIST requests enter ow_share in rank 3, inside the default
+  // window, and reach the controller with the rank bits cleared again, so
+  // tests written before the windows run their BIST traffic unchanged. Their
+  // mission addresses stay below the rank bits.
+  localparam logic [AXI_ADDR_W-1:0] DEFAULT_RANK_BITS = AXI_ADDR_W'(DEFAULT_RANK) << AXI_RANK;
 
   function automatic map_t tb_map();
     map_t selects;
@@ -248,7 +249,6 @@ module ow_share_tb
   ow_run_if run ();
   ow_share_ctl_if ctl ();
   ow_bist_axi_if bist ();
-  ow_fwdec_if fwdec ();
   ow_axi_if #(.ID_W(MISSION_ID_W)) tm ();
   ow_axi_if #(.ID_W(MISSION_ID_W)) cpu ();
   ow_axi_if #(.ID_W(DDR_ID_W)) ddr ();
@@ -302,45 +302,17 @@ module ow_share_tb
   assign drain_busy           = ctl.drain_busy;
   assign windows_closed       = ctl.windows_closed;
 
-  // Map decoder in place of ow_addr, all six lanes
-  for (genvar lane = 0; lane < DECODE_LANES; lane++) begin : g_fwdec
-    /* verilator lint_off UNUSEDSIGNAL */
-    phys_t lane_phys;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    ow_addr_dec u_dec (
-        .map (cfg.map),
-        .addr(fwdec.addr[lane]),
-        .phys(lane_phys)
-    );
-
-    // Undriven, the BIST lanes decode into the default window, so tests
-    // written before the windows run their BIST traffic unchanged.
-    if (lane >= 4) begin : g_bist
-      assign fwdec.rank[lane] = driven ? lane_phys.rank : DEFAULT_RANK;
-      assign fwdec.row[lane]  = driven ? lane_phys.row : '0;
-    end else begin : g_mission
-      assign fwdec.rank[lane] = lane_phys.rank;
-      assign fwdec.row[lane]  = lane_phys.row;
-    end
-  end
-
-  assign fwdec_addr0     = fwdec.addr[0];
-  assign fwdec_addr1     = fwdec.addr[1];
-  assign fwdec_addr2     = fwdec.addr[2];
-  assign fwdec_addr3     = fwdec.addr[3];
-
   // ==========================================================================
   // BIST port
   // ==========================================================================
   assign bist.ar_valid   = bist_ar_valid;
   assign bist_ar_ready   = bist.ar_ready;
   assign bist.ar_id      = bist_ar_id;
-  assign bist.ar_addr    = bist_ar_addr;
+  assign bist.ar_addr    = driven ? bist_ar_addr : bist_ar_addr | DEFAULT_RANK_BITS;
   assign bist.aw_valid   = bist_aw_valid;
   assign bist_aw_ready   = bist.aw_ready;
   assign bist.aw_id      = bist_aw_id;
-  assign bist.aw_addr    = bist_aw_addr;
+  assign bist.aw_addr    = driven ? bist_aw_addr : bist_aw_addr | DEFAULT_RANK_BITS;
   assign bist.w_valid    = bist_w_valid;
   assign bist_w_ready    = bist.w_ready;
   assign bist.w_data     = bist_w_data;
@@ -451,7 +423,7 @@ module ow_share_tb
   assign ddr_axi_awvalid = ddr.awvalid;
   assign ddr.awready     = ddr_axi_awready;
   assign ddr_axi_awid    = ddr.awid;
-  assign ddr_axi_awaddr  = ddr.awaddr;
+  assign ddr_axi_awaddr  = driven ? ddr.awaddr : ddr.awaddr & ~DEFAULT_RANK_BITS;
   assign ddr_axi_awlen   = ddr.awlen;
   assign ddr_axi_awsize  = ddr.awsize;
   assign ddr_axi_awburst = ddr.awburst;
@@ -473,7 +445,7 @@ module ow_share_tb
   assign ddr_axi_arvalid = ddr.arvalid;
   assign ddr.arready     = ddr_axi_arready;
   assign ddr_axi_arid    = ddr.arid;
-  assign ddr_axi_araddr  = ddr.araddr;
+  assign ddr_axi_araddr  = driven ? ddr.araddr : ddr.araddr & ~DEFAULT_RANK_BITS;
   assign ddr_axi_arlen   = ddr.arlen;
   assign ddr_axi_arsize  = ddr.arsize;
   assign ddr_axi_arburst = ddr.arburst;
@@ -500,7 +472,6 @@ module ow_share_tb
       .run  (run.share),
       .ctl  (ctl.share),
       .bist (bist.slave),
-      .fwdec(fwdec.share),
       .tm   (tm.slave),
       .cpu  (cpu.slave),
       .ddr  (ddr.master)

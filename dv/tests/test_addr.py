@@ -1,5 +1,5 @@
 # ============================================================================
-# test_addr.py : address map encoder, decoder and firewall decode
+# test_addr.py : address map encoder and decoder
 # ============================================================================
 
 import random
@@ -27,8 +27,6 @@ RESET_MAP = ([6 + i for i in range(7)] +          # column
              [15, 16] +                           # bank
              [13, 14] +                           # bank group
              [34, 35])                            # rank
-
-RANK_LSB, ROW_LSB = 28, 7
 
 
 def pack_map(selects):
@@ -75,7 +73,7 @@ async def bench_up(dut, selects):
     cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
     dut.rst_n.value = 0
     for name in ("step_in_valid", "step_in", "step_out_ready", "ret_in_valid",
-                 "ret_in", "fw_addr"):
+                 "ret_in"):
         getattr(dut, name).value = 0
     dut.ret_out_ready.value = 1
     dut.map.value = pack_map(selects)
@@ -157,26 +155,13 @@ async def check_map(dut, rng, selects, label):
         assert field(got, PASS_W, PHYS_W) == decode(selects, addr)
         assert field(got, 0, PASS_W) == rest, "%s: passed fields" % label
 
-    # Firewall lanes, combinational
-    for _ in range(50):
-        addrs = [rng.getrandbits(AXI_W) for _ in range(4)]
-        await FallingEdge(dut.clk)
-        dut.fw_addr.value = sum(a << (AXI_W * k) for k, a in enumerate(addrs))
-        await ReadOnly()
-        ranks = int(dut.fw_rank.value)
-        rows = int(dut.fw_row.value)
-        for k, addr in enumerate(addrs):
-            phys = decode(selects, addr)
-            assert field(ranks, 2 * k, 2) == field(phys, RANK_LSB, 2), label
-            assert field(rows, 17 * k, 17) == field(phys, ROW_LSB, 17), label
-
 
 # ============================================================================
 # Tests
 # ============================================================================
 @cocotb.test()
 async def reset_map(dut):
-    """Reset map: encode, round trip and firewall decode."""
+    """Reset map: encode and round trip."""
     rng = random.Random(101)
     await bench_up(dut, RESET_MAP)
     await check_map(dut, rng, RESET_MAP, "reset map")

@@ -1,5 +1,5 @@
 // ============================================================================
-// ow_addr.sv : run-time address map, encoder and decoders
+// ow_addr.sv : run-time address map, encoder and decoder
 // ============================================================================
 
 module ow_addr
@@ -12,7 +12,6 @@ module ow_addr
           ow_step_if.source step_out,
           ow_rret_if.sink   ret_in,
           ow_rdec_if.source ret_out,
-          ow_fwdec_if.map   fwdec,
           ow_run_if.addr    run
 );
 
@@ -93,24 +92,5 @@ module ow_addr
 
   assign ret_out.valid = ret_valid;
   assign ret_out.ret   = ret_decoded;
-
-  // ==========================================================================
-  // Firewall decode
-  // ==========================================================================
-  for (genvar lane = 0; lane < fwdec.LANES; lane++) begin : g_fwdec
-    // Only rank and row of the decoded address are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    phys_t lane_phys;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    ow_addr_dec u_dec (
-        .map (cfg.map),
-        .addr(fwdec.addr[lane]),
-        .phys(lane_phys)
-    );
-
-    assign fwdec.rank[lane] = lane_phys.rank;
-    assign fwdec.row[lane]  = lane_phys.row;
-  end
 
 endmodule

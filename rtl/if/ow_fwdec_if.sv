@@ -1,10 +1,10 @@
 // ============================================================================
-// ow_fwdec_if.sv : rank and row decode of mission addresses for the firewall
+// ow_fwdec_if.sv : rank and row decode of the firewall lanes
 // ============================================================================
 
 // Lanes: 0 traffic manager AR, 1 traffic manager AW, 2 CPU AR, 3 CPU AW,
 // 4 BIST AR, 5 BIST AW.
-// Combinational through the map decoder.
+// Decoded in ow_share, combinational through the map decoder.
 interface ow_fwdec_if;
   import ow_pkg::*;
 
@@ -15,5 +15,4 @@ interface ow_fwdec_if;
   logic [LANES-1:0][ROW_W-1:0]      row;
 
   modport share(output addr, input rank, input row);
-  modport map(input addr, output rank, output row);
 endinterface

@@ -12,7 +12,6 @@ module ow_share
           ow_run_if.share       run,
           ow_share_ctl_if.share ctl,
           ow_bist_axi_if.slave  bist,
-          ow_fwdec_if.share     fwdec,
           ow_axi_if.slave       tm,
           ow_axi_if.slave       cpu,
           ow_axi_if.master      ddr
@@ -538,6 +537,28 @@ module ow_share
 
   assign r_untaken = {cpu.rvalid && !cpu.rready, tm.rvalid && !tm.rready};
   assign b_untaken = {cpu.bvalid && !cpu.bready, tm.bvalid && !tm.bready};
+
+  // Lane decoders
+  // Each lane decodes its own address with the map here, so the window
+  // compare and the grant stay in one timed path inside this unit.
+  localparam int unsigned FIREWALL_LANES = 6;
+
+  ow_fwdec_if fwdec ();
+
+  for (genvar lane = 0; lane < FIREWALL_LANES; lane++) begin : g_fwdec
+    /* verilator lint_off UNUSEDSIGNAL */
+    phys_t lane_phys;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ow_addr_dec u_dec (
+        .map (cfg.map),
+        .addr(fwdec.addr[lane]),
+        .phys(lane_phys)
+    );
+
+    assign fwdec.rank[lane] = lane_phys.rank;
+    assign fwdec.row[lane]  = lane_phys.row;
+  end
 
   ow_share_online #(
       .BUCKET_W(BUCKET_W)

@@ -163,7 +163,6 @@ module ow_top
   ow_rdec_if      read_decoded ();
   ow_cmp_if       compare ();
   ow_werr_if      write_error ();
-  ow_fwdec_if     fw_decode ();
 
   // BIST soft reset, held with the block reset
   logic bist_rst_n;
@@ -342,7 +341,6 @@ module ow_top
       .step_out    (issue_step.source),
       .ret_in      (read_return.sink),
       .ret_out     (read_decoded.source),
-      .fwdec       (fw_decode.map),
       .run         (run.addr)
   );
 
@@ -384,7 +382,6 @@ module ow_top
       .run         (run.share),
       .ctl         (share_ctl.share),
       .bist        (bist_axi.slave),
-      .fwdec       (fw_decode.share),
       .tm          (tm_axi.slave),
       .cpu         (cpu_axi.slave),
       .ddr         (ddr_axi.master)
