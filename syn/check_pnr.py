@@ -9,7 +9,6 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-PORT_LATENCY = {"WC": "late", "BC": "early"}
 SIDES = {"max": "setup", "min": "hold"}
 NUMBER = r"-?\d+(?:\.\d+)?"
 
@@ -93,15 +92,18 @@ def port_latency(body, title, end):
     return float(match.group(1))
 
 
-# Source latency of the port clock that the routed design's constraints keep
+# Source latency of the port clock that the routed design's constraints keep,
+# one value for both sides or an early and a late one
 def routed_latency(text):
     figures = {}
+    for side, value in re.findall(
+            rf"^set_clock_latency -source(?: -(early|late))? ({NUMBER}) \[get_clocks \{{port_clk\}}\]",
+            text, re.MULTILINE):
+        for name in ((side,) if side else ("early", "late")):
+            figures[name] = float(value)
     for side in ("early", "late"):
-        match = re.search(rf"^set_clock_latency -source -{side} ({NUMBER}) \[get_clocks \{{port_clk\}}\]",
-                          text, re.MULTILINE)
-        if not match:
+        if side not in figures:
             raise Missing(f"no {side} source latency of port_clk in the routed constraints")
-        figures[side] = float(match.group(1))
     return figures
 
 
@@ -206,17 +208,11 @@ def check(folder, unit):
                     )
         row["port latency"] = (kept["early"], kept["late"])
 
-        # The port clock stands for the earliest clock pin of any unit, so
-        # no clock pin of this one may come before it.
+        # The port clock's latency is a budget, so the tree's latency is
+        # reported and not compared with it.
         for corner in CORNERS:
             title = f"{corner} latency"
             row[title] = latency(section(found, title), title)
-            port = kept[PORT_LATENCY[corner]]
-            if row[title][0] < port - 0.05:
-                failures.append(
-                    f"the clock tree reaches a clock pin after {row[title][0]:.1f} ps at {corner}, "
-                    f"before the port clock's {port:.1f} ps"
-                )
         hold = hold_cells(section(found, "hold cells"))
         row["hold"] = (int(hold["hold cells"]), 100.0 * hold["hold area"] / hold["cell area"])
 

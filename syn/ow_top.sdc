@@ -1,5 +1,5 @@
 # =============================================================================
-# ow_top.sdc  Clock and port constraints for ow_top
+# ow_top.sdc  Clock and port constraints for ow_top and its units
 # =============================================================================
 
 # ASAP7 time unit is the picosecond
@@ -9,45 +9,184 @@ set clock_period 3125.0
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port clock
-# The ports are timed from a virtual clock that arrives as late as the clock
-# pins behind the tree. Counted from the ideal edge instead, every input that
-# goes straight into a register needed up to 190 ps of hold cells. The
-# latency is the smallest rising-edge latency at a clock pin of the seven
-# units at each corner, from the latency sections of 6_corners.rpt of
-# make pnr: 64.5 ps at BC and 120.3 ps at WC, both in ow_addr. These trees
-# were built under a port clock of 103.2 ps and 184.3 ps, and a tree changes
-# with the port clock, so the layout check fails any unit whose tree reaches
-# a clock pin before the port clock. The small units follow it closely: the
-# first clock pin of ow_seq at WC came at 205.9 ps, 128.8 ps and 87.7 ps
-# under port clocks of 300 ps, 184.3 ps and 120.3 ps, so these values fail
-# the check on ow_seq and ow_addr. The latency is a source latency, because
-# a network latency on a virtual clock is dropped once the tree is built.
-#
-# The timer keeps one set of constraints for both corners, so the BC value
-# is the early latency and the WC value the late one. Inputs are launched
-# with the late latency for setup and the early one for hold, and outputs are
-# captured with the early latency for setup and the late one for hold. So
-# inputs take their own corner's value at WC setup and BC hold, outputs at
-# WC hold and BC setup, and every other check takes the other corner's
-# value, which is pessimistic.
-set port_latency_early 64.5
-set port_latency_late  120.3
+# Every port is timed from a virtual clock that stands for the clock at the
+# registers on the far side of the port. Its latency is a budget, not a
+# measured tree. Outside the block it is the integration's budget for the
+# clock of the neighbouring logic, counted from the clk pin. Between units
+# it cancels, because every inter-unit budget below adds up for any trees
+# (section "Inter-unit ports"), so no unit's tree has to follow it. Trees
+# measured under a port clock taken from them did not settle, because the
+# tree builder spends skew on the port paths.
+set port_latency 100.0
 
 create_clock -name port_clk -period $clock_period
-set_clock_latency -source -early $port_latency_early [get_clocks port_clk]
-set_clock_latency -source -late  $port_latency_late  [get_clocks port_clk]
+set_clock_latency -source $port_latency [get_clocks port_clk]
 set_clock_uncertainty 50 [get_clocks {clk port_clk}]
 
-# Port delays
-# Logic outside the block takes up to 30% of the cycle at the slow corner and
-# at least 5% at the fast corner, on inputs and outputs alike.
+# =============================================================================
+# Ports of the design
+# =============================================================================
+
+# The router names the design in DESIGN_NAME, and the synthesis scripts set
+# it to their top. A unit is laid out with its interface ports flattened to
+# one port a modport member (port.member).
+set design $::env(DESIGN_NAME)
+
 set data_inputs  [delete_from_list [all_inputs] [get_ports clk]]
 set data_outputs [all_outputs]
 
-set_input_delay  -max [expr {0.30 * $clock_period}] -clock port_clk $data_inputs
-set_input_delay  -min [expr {0.05 * $clock_period}] -clock port_clk $data_inputs
-set_output_delay -max [expr {0.30 * $clock_period}] -clock port_clk $data_outputs
-set_output_delay -min [expr {0.05 * $clock_period}] -clock port_clk $data_outputs
+# Block ports of ow_top as each unit names them. In ow_seq, ow_addr,
+# ow_issue and ow_cmp the rst_n port carries the BIST reset from ow_regs.
+set block_patterns {
+  apb_* tm_axi_* cpu_axi_* ddr_axi_* irq
+  psel penable pwrite paddr pwdata pstrb pprot prdata pready pslverr
+  tm.* cpu.* ddr.*
+}
+if {$design ni {ow_seq ow_addr ow_issue ow_cmp}} {
+  lappend block_patterns rst_n
+}
+
+set units {ow_regs ow_seq ow_addr ow_issue ow_cmp ow_fmap ow_share}
+if {$design in $units} {
+  set block_ports [get_ports -quiet $block_patterns]
+} else {
+  set block_ports [concat $data_inputs $data_outputs]
+}
+
+# =============================================================================
+# Block ports
+# =============================================================================
+
+# Logic outside the block takes up to 30% of the cycle at the slow corner and
+# at least 5% at the fast corner, on inputs and outputs alike.
+set block_inputs  [delete_from_list $data_inputs [delete_from_list $data_inputs $block_ports]]
+set block_outputs [delete_from_list $data_outputs [delete_from_list $data_outputs $block_ports]]
+
+if {[llength $block_inputs]} {
+  set_input_delay  -max [expr {0.30 * $clock_period}] -clock port_clk $block_inputs
+  set_input_delay  -min [expr {0.05 * $clock_period}] -clock port_clk $block_inputs
+}
+if {[llength $block_outputs]} {
+  set_output_delay -max [expr {0.30 * $clock_period}] -clock port_clk $block_outputs
+  set_output_delay -min [expr {0.05 * $clock_period}] -clock port_clk $block_outputs
+}
+
+# =============================================================================
+# Inter-unit ports
+# =============================================================================
+
+# A net between two units is given an arrival time at the driver's output,
+# as a share of the period. The driver's maximum output delay is the rest of
+# the period and the receiver's maximum input delay is the arrival time, so
+# the two ends together never use more than one cycle. The minimum delays
+# are zero at both ends, so the driver's minimum output delay is minus the
+# receiver's. Each end's own check takes the port clock's uncertainty once,
+# which covers up to 50 ps of skew between the clk pins of the units.
+set unit_inputs  [delete_from_list $data_inputs $block_inputs]
+set unit_outputs [delete_from_list $data_outputs $block_outputs]
+
+# Nets that end in a register arrive at half the period
+set default_arrival 0.50
+
+# Nets on paths through a unit
+# These paths run from a register in one unit through the logic of a second
+# unit, and on to a third unit or a block port, in one cycle. Each such net
+# is listed at both ends with its arrival time, so the unit it passes
+# through keeps the difference:
+#   ow_regs   pslverr, pready and prdata from the status of ow_seq, ow_share
+#             and ow_fmap, 0.55 to the 0.70 of the APB output
+#   ow_fmap   classify_busy from classify, 0.40 to 0.55
+#   ow_share  bist_outstanding from the BIST request valids, 0.35 to 0.55
+#   ow_share  BIST request readies from the valids, mode, soft reset and
+#             run_active, 0.35 to 0.60
+#   ow_seq    engine_idle from addr_idle and issue_idle, 0.35 to 0.50
+#   ow_cmp    cmp_busy from the valid of the decoded return, 0.35 to 0.50
+# The block reset reaches the BIST reset of ow_regs from its block input at
+# 0.30, and rst_n of ow_share reaches its outputs, both within the default.
+set through_arrivals {
+  ow_regs {
+    cfg.mode                   0.35
+    share_ctl.soft_reset       0.35
+    fmap_ctl.classify          0.40
+    fmap_ctl.classify_busy     0.55
+    fmap_ctl.rd_ack            0.55
+    fmap_ctl.rd_data           0.55
+    seq_ctl.busy               0.55
+    seq_ctl.state              0.55
+    share_ctl.bist_outstanding 0.55
+    share_ctl.soft_reset_busy  0.55
+    share_ctl.windows_closed   0.55
+  }
+  ow_seq {
+    cfg.mode                   0.35
+    run.run_active             0.35
+    run.addr_idle              0.35
+    run.issue_idle             0.35
+    ctl.busy                   0.55
+    ctl.state                  0.55
+  }
+  ow_addr {
+    cfg.mode                   0.35
+    run.addr_idle              0.35
+    ret_out.valid              0.35
+  }
+  ow_issue {
+    cfg.mode                   0.35
+    run.run_active             0.35
+    run.issue_idle             0.35
+    axi.ar_valid               0.35
+    axi.aw_valid               0.35
+    axi.w_valid                0.35
+    axi.ar_ready               0.60
+    axi.aw_ready               0.60
+    axi.w_ready                0.60
+  }
+  ow_cmp {
+    cfg.mode                   0.35
+    ret.valid                  0.35
+  }
+  ow_fmap {
+    cfg.mode                   0.35
+    ctl.classify               0.40
+    ctl.classify_busy          0.55
+    ctl.rd_ack                 0.55
+    ctl.rd_data                0.55
+  }
+  ow_share {
+    cfg.mode                   0.35
+    ctl.soft_reset             0.35
+    run.run_active             0.35
+    bist.ar_valid              0.35
+    bist.aw_valid              0.35
+    bist.w_valid               0.35
+    bist.ar_ready              0.60
+    bist.aw_ready              0.60
+    bist.w_ready               0.60
+    ctl.bist_outstanding       0.55
+    ctl.soft_reset_busy        0.55
+    ctl.windows_closed         0.55
+  }
+}
+
+if {[llength $unit_inputs]} {
+  set_input_delay  -max [expr {$default_arrival * $clock_period}] -clock port_clk $unit_inputs
+  set_input_delay  -min 0.0 -clock port_clk $unit_inputs
+}
+if {[llength $unit_outputs]} {
+  set_output_delay -max [expr {(1.0 - $default_arrival) * $clock_period}] -clock port_clk $unit_outputs
+  set_output_delay -min 0.0 -clock port_clk $unit_outputs
+}
+
+if {[dict exists $through_arrivals $design]} {
+  dict for {name arrival} [dict get $through_arrivals $design] {
+    set ports [get_ports $name]
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set_input_delay  -max [expr {$arrival * $clock_period}] -clock port_clk $ports
+    } else {
+      set_output_delay -max [expr {(1.0 - $arrival) * $clock_period}] -clock port_clk $ports
+    }
+  }
+}
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -47,8 +47,6 @@ foreach corner $::env(CORNERS) {
 }
 
 # Clock tree latency by corner
-# The smallest register latency of each corner over the units sets the port
-# clock latency of ow_top.sdc.
 foreach corner $::env(CORNERS) {
   corner_section $corner_report "$corner latency"
   report_clock_latency -clocks clk -scenes $corner -digits 1 >> $corner_report
