@@ -74,15 +74,17 @@ ifeq ($(UNIT),ow_addr)
 export CORE_UTILIZATION    = 25
 endif
 
-# ow_issue at 45% left 317 spacing violations on M4 between port wires and
-# the power grid at its left edge. A core filled to 35% for a longer edge
-# left 314, moved along the same edge, and is kept as the better of the two.
-# Under the port clock the same kinds of violation, shorts to the grid among
-# them, stood along the pin edge of the read tracker macro, whose pins lie on
-# M4. Rows kept 5 um from the macro's sides (MACRO_ROWS_HALO_X), as for
-# ow_fmap, left 293 against 295, so that setting is not kept.
+# Macro floorplan of ow_issue
+# Placed by the macro placer, the read tracker macro left router DRC
+# violations on M4 along its pin edge, shorts to the grid among them, with
+# the core filled to 35% or 45% and with rows kept 5 um from its sides. It is
+# placed by hand at the left edge of the core with its pins facing open rows,
+# and the ports keep off that edge.
 ifeq ($(UNIT),ow_issue)
 export CORE_UTILIZATION    = 35
+export MACRO_PLACEMENT_TCL = $(PROJECT)/syn/ow_issue_macros.tcl
+export MACRO_ROWS_HALO_X   = 5
+export PLACE_PINS_ARGS     = -exclude left:*
 endif
 
 # Macro floorplan of ow_fmap
