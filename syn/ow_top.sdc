@@ -103,6 +103,8 @@ set default_arrival 0.50
 #   ow_cmp    cmp_busy from the valid of the decoded return, 0.35 to 0.50
 # The block reset reaches the BIST reset of ow_regs from its block input at
 # 0.30, and rst_n of ow_share reaches its outputs, both within the default.
+# The BIST request addresses arrive at 0.40, because ow_share decodes them
+# with the map and compares them with the windows in the cycle they arrive.
 set through_arrivals {
   ow_regs {
     cfg.mode                   0.35
@@ -137,6 +139,8 @@ set through_arrivals {
     axi.ar_valid               0.35
     axi.aw_valid               0.35
     axi.w_valid                0.35
+    axi.ar_addr                0.40
+    axi.aw_addr                0.40
     axi.ar_ready               0.60
     axi.aw_ready               0.60
     axi.w_ready                0.60
@@ -159,6 +163,8 @@ set through_arrivals {
     bist.ar_valid              0.35
     bist.aw_valid              0.35
     bist.w_valid               0.35
+    bist.ar_addr               0.40
+    bist.aw_addr               0.40
     bist.ar_ready              0.60
     bist.aw_ready              0.60
     bist.w_ready               0.60
