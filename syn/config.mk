@@ -70,8 +70,14 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
                                  M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
 endif
 
+# Hold repair of ow_addr
+# In ow_addr the flow's hold repair after the clock tree stops at its cap
+# of about 1,600 buffers with hold still failing, at WC on returns that go
+# from the input ports straight into registers and at BC inside the step
+# buffer. A second pass with a higher cap repairs the rest.
 ifeq ($(UNIT),ow_addr)
 export CORE_UTILIZATION    = 25
+export POST_CTS_TCL        = $(PROJECT)/syn/hold_repair.tcl
 endif
 
 # Macro floorplan of ow_issue
