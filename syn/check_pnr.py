@@ -37,12 +37,14 @@ def section(found, title):
     return found[title]
 
 
-# Worst slack of the one clock group
+# Worst slack over the clock groups, the clock's own paths and the port
+# clock's
 def worst_slack(body, title):
-    match = re.search(rf"^-+\n(\S+)\s+({NUMBER})\s*$", body, re.MULTILINE)
-    if not match:
+    _, dashes, table = body.partition("\n--")
+    rows = re.findall(rf"^(\S+)\s+({NUMBER})\s*$", table, re.MULTILINE) if dashes else []
+    if not rows:
         raise Missing(f"no slack in section '{title}'")
-    return float(match.group(2))
+    return min(float(value) for _, value in rows)
 
 
 # Total negative slack over the failing endpoints

@@ -85,8 +85,12 @@ if {[llength $block_outputs]} {
 set unit_inputs  [delete_from_list $data_inputs $block_inputs]
 set unit_outputs [delete_from_list $data_outputs $block_outputs]
 
-# Nets that end in a register arrive at half the period
+# Nets that end in a register arrive at half the period. The configuration
+# arrives at 0.35, because ow_regs drives every field of it straight from a
+# register, and the firewall of ow_share decodes with the map and compares
+# with the windows in one cycle.
 set default_arrival 0.50
+set config_arrival  0.35
 
 # Nets on paths through a unit
 # These paths run from a register in one unit through the logic of a second
@@ -97,8 +101,8 @@ set default_arrival 0.50
 #             and ow_fmap, 0.55 to the 0.70 of the APB output
 #   ow_fmap   classify_busy from classify, 0.40 to 0.55
 #   ow_share  bist_outstanding from the BIST request valids, 0.35 to 0.55
-#   ow_share  BIST request readies from the valids, mode, soft reset and
-#             run_active, 0.35 to 0.60
+#   ow_share  BIST request readies from the valids, the configuration's
+#             mode, soft reset and run_active, 0.35 to 0.60
 #   ow_seq    engine_idle from addr_idle and issue_idle, 0.35 to 0.50
 #   ow_cmp    cmp_busy from the valid of the decoded return, 0.35 to 0.50
 # The block reset reaches the BIST reset of ow_regs from its block input at
@@ -107,7 +111,6 @@ set default_arrival 0.50
 # with the map and compares them with the windows in the cycle they arrive.
 set through_arrivals {
   ow_regs {
-    cfg.mode                   0.35
     share_ctl.soft_reset       0.35
     fmap_ctl.classify          0.40
     fmap_ctl.classify_busy     0.55
@@ -120,7 +123,6 @@ set through_arrivals {
     share_ctl.windows_closed   0.55
   }
   ow_seq {
-    cfg.mode                   0.35
     run.run_active             0.35
     run.addr_idle              0.35
     run.issue_idle             0.35
@@ -128,12 +130,10 @@ set through_arrivals {
     ctl.state                  0.55
   }
   ow_addr {
-    cfg.mode                   0.35
     run.addr_idle              0.35
     ret_out.valid              0.35
   }
   ow_issue {
-    cfg.mode                   0.35
     run.run_active             0.35
     run.issue_idle             0.35
     axi.ar_valid               0.35
@@ -146,18 +146,15 @@ set through_arrivals {
     axi.w_ready                0.60
   }
   ow_cmp {
-    cfg.mode                   0.35
     ret.valid                  0.35
   }
   ow_fmap {
-    cfg.mode                   0.35
     ctl.classify               0.40
     ctl.classify_busy          0.55
     ctl.rd_ack                 0.55
     ctl.rd_data                0.55
   }
   ow_share {
-    cfg.mode                   0.35
     ctl.soft_reset             0.35
     run.run_active             0.35
     bist.ar_valid              0.35
@@ -181,6 +178,15 @@ if {[llength $unit_inputs]} {
 if {[llength $unit_outputs]} {
   set_output_delay -max [expr {(1.0 - $default_arrival) * $clock_period}] -clock port_clk $unit_outputs
   set_output_delay -min 0.0 -clock port_clk $unit_outputs
+}
+
+set config_ports [get_ports -quiet cfg.*]
+if {$design in $units && [llength $config_ports]} {
+  if {$design eq "ow_regs"} {
+    set_output_delay -max [expr {(1.0 - $config_arrival) * $clock_period}] -clock port_clk $config_ports
+  } else {
+    set_input_delay  -max [expr {$config_arrival * $clock_period}] -clock port_clk $config_ports
+  }
 }
 
 if {[dict exists $through_arrivals $design]} {
