@@ -92,6 +92,7 @@ The results below come from the make target named in each row.
 | Random fault sets classified correctly | at least 190 of 200 | 199 of 200 | `make test` (top_diag_score_1 to 10) |
 | BIST share of data beats at SHARE 32, both ports saturating, every 4,096-cycle window | 11.5% to 13.5% | 12.30% to 12.66% | `make test` (top_online_share_reads_1 to top_online_share_ar_r_stalls) |
 | The same against a controller with no queue limit and a slow return | 11.5% to 13.5% | 12.14% to 12.75% | `make test` (top_online_share_slow_reads, top_online_share_slow_writes) |
+| The same with both ports writing and the controller holding AWREADY, WREADY and BVALID low in 20% of cycles | 11.5% to 13.5% | 12.40% to 12.68% | `make test` (top_online_share_pushback_1, top_online_share_pushback_2) |
 | Longest mission wait for a grant beside an online run, counted cycles | at most 12 | 8 (SHARE 32), 11 (SHARE 255) | `make test` (top_online_wait_online, top_online_wait_share_top) |
 | Longest mission wait for a grant beside a diagnostic run, counted cycles | at most 12 | 10 | `make test` (top_online_wait_diagnostic) |
 | Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +863 ps | `make synth` |
@@ -191,8 +192,9 @@ testbench's controller, PHY and DRAM models.
   training mode, read eye with per-bit deskew, read Vref scan, write-leveling
   cycle select, write eye with per-bit deskew, and write Vref in the MR6
   VrefDQ training mode, each point voted k of N. Failing lanes are masked per
-  rank and step while every other step and rank still runs, and the run ends
-  FAILED only at the end. ABORT restores the DRAM's mode registers and hands
+  rank and step and return to the codes the PHY held when the step began,
+  while every other step and rank still runs, and the run ends FAILED only at
+  the end. ABORT restores the DRAM's mode registers and hands
   the DFI back.
 * Refresh while the block owns the DFI: the debt at the grant paid at once, a
   per-rank debt counter at tREFI, refreshes pulled in before write-leveling,
@@ -204,7 +206,8 @@ testbench's controller, PHY and DRAM models.
   and gate flags, with code epochs that drop the votes of bursts sampled
   before a step applied, write tracking windows (92 cycles from grant to
   release with the PHY model's read latency), drift limits that hold and
-  flag a lane, locks and software overrides.
+  flag a lane, locks and software overrides, with probes, steps and
+  overrides told apart by the source of each code transfer.
 
 ### 2.3 Measured results
 
@@ -230,8 +233,8 @@ with every step still running. The full-length runs are listed in
 | Write tracking, 1 tap per 50,000 cycles, ±24 taps, two ranks, 600,000 cycles | within ±2 taps, windows at most 1% and 96 cycles | worst 3 taps (missed), windows 0.74% and 92 cycles, no mission error | `make trn-full` (trn_track_write_full); 120,000 cycles in `make test` (trn_track_write) |
 | Back-to-back reads under drift, threshold 4 | one step per threshold crossing | at least 4 fresh bursts between two steps of a byte | `make test` (trn_drift_back_to_back) |
 | Ramp past a field end and past the drift limit | lane held and flagged, interrupt | held at 127 and at trained − 32, flagged, interrupt | `make test` (trn_drift_field_limit) |
-| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +811 ps | `make synth-trn` |
-| Cells (registers) | | 126,869 (28,754) | `make synth-trn` |
+| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +852 ps | `make synth-trn` |
+| Cells (registers) | | 126,979 (28,572) | `make synth-trn` |
 | Hand-over model, states explored with no error | pass | 3,306,294 | `make model` |
 | Mutants of the training block's table killed | every row, at most 2 waived | 28 killed, 2 waived, of 30 rows | `make mutants` |
 
