@@ -44,13 +44,14 @@ export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.60
 
 # Timing repair
-# Hold is repaired to 10 ps beyond the constraint. Repaired to 0 ps, ow_issue
-# ended 1.6 ps short of hold at the fast corner on a few paths once routed,
-# because the routed wires differ a little from the estimate of the repair.
+# Hold is repaired to 10 ps beyond the constraint, 20 ps in ow_issue, because
+# the routed wires differ a little from the estimate of the repair. With a
+# margin of 0 ps and of 10 ps, ow_issue ended 1.6 ps and 1.3 ps short of hold
+# at the fast corner on a few paths between its registers once routed.
 export HOLD_SLACK_MARGIN   = 10
 
 # Die size
-# ow_share and ow_addr have about 6,700 and 2,700 ports. The die at 45%
+# ow_share and ow_addr have about 6,700 and 2,300 ports. The die at 45%
 # utilization has too short an edge for them, so their cores are filled less.
 ifeq ($(UNIT),ow_share)
 export CORE_UTILIZATION    = 30
@@ -76,7 +77,7 @@ endif
 # from the input ports straight into registers and at BC inside the step
 # buffer. A second pass with a higher cap repairs the rest.
 ifeq ($(UNIT),ow_addr)
-export CORE_UTILIZATION    = 25
+export CORE_UTILIZATION    = 20
 export POST_CTS_TCL        = $(PROJECT)/syn/hold_repair.tcl
 endif
 
@@ -88,6 +89,7 @@ endif
 # and the ports keep off that edge.
 ifeq ($(UNIT),ow_issue)
 export CORE_UTILIZATION    = 35
+export HOLD_SLACK_MARGIN   = 20
 export MACRO_PLACEMENT_TCL = $(PROJECT)/syn/ow_issue_macros.tcl
 export MACRO_ROWS_HALO_X   = 5
 export PLACE_PINS_ARGS     = -exclude left:*
