@@ -382,8 +382,8 @@ module ow_seq_chk
     final_before <= !run_state;
   end
 
-  // Whether the last element, hammer or pause taken wrote, which fences the
-  // next boundary. A hammer of no pairs is not a pass here.
+  // Fence of the next boundary
+  // A hammer of no pairs is not a pass here.
   logic last_wrote;
   logic pause_after_write;
   logic pause_last;

@@ -100,13 +100,11 @@ module ow_seq_emit
 
   // An element or hammer never starts during a window drain, nor in the
   // cycle that announces a set with a new window, whose drain shows only
-  // from the next cycle. A fenced pass
-  // that leaves windows of earlier passes also waits until the engine is
-  // drained, because that is the boundary that releases them. Without such
-  // windows the fence is left to issue, so a run in one window keeps its rate.
-  // Only a write in the pass or in the last pass with steps makes the
-  // boundary fenced here. The fence of hammer steps and the fence after a
-  // pause keep the order of ops but release no window.
+  // from the next cycle. A fenced pass that leaves windows of earlier passes
+  // also waits for the engine to drain, because that boundary releases them.
+  // Without such windows the fence is left to issue to keep the rate of a run
+  // in one window. Hammer steps and pauses fence the order of ops but release
+  // no window, so only a write in this or the last pass with steps counts.
   assign pass_starts = pass.kind == PASS_ELEMENT || pass.kind == PASS_HAMMER;
   assign pass_fenced = (pass.kind == PASS_ELEMENT && element_writes) || prev_write;
   assign pass_releases = (in_use_q & ~pass.hits) != '0;
@@ -371,11 +369,11 @@ module ow_seq_emit
   // A started element or hammer marks the windows that hold its range. A
   // fenced start replaces the mask, because it either waited for the engine
   // to drain or the old mask lies within its own.
-  // A pause is a fenced boundary too when the pass before it wrote or the
-  // element waiting behind it on the pass channel writes. It clears the mask
-  // only once the engine is empty, because windows_busy follows the mask and
-  // must cover every op still owed a response. The next pass can arrive
-  // during the count, after a loop or unwind in the fetch.
+  //
+  // A pause is a fenced boundary too when the pass before it or the element
+  // behind it writes. It clears the mask only once the engine is empty,
+  // because windows_busy follows the mask and must cover every op still owed
+  // a response. The next pass can arrive during the count.
   logic [PROG_IDX_W-1:0] running_q;
   logic                  mark;
   logic                  in_pause;

@@ -105,8 +105,7 @@ module ow_share_local
   assign local_last = READ ? (beat == slot_len[active_slot]) : 1'b1;
   assign finishing  = local_take && local_last;
 
-  // Full with no answer under way, so every slot waits for earlier responses
-  // of its ID or for its W beats
+  // Full and every slot waiting for earlier responses or its W beats
   assign waiting    = !room && !active;
 
   always_comb begin

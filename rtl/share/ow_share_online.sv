@@ -237,13 +237,12 @@ module ow_share_online
   // ==========================================================================
   // Token bucket
   // ==========================================================================
-  // A head holds back the idle refill unless an initiator keeps it out.
-  // Under W backpressure the port's W registers hold beats of granted
-  // fragments, so a write head without its beat still holds it back while
-  // the controller holds a W beat. A full controller stage is the
-  // initiators' hold when a response left untaken at either port stops the
-  // controller's response channel, or when the W beats due next are held
-  // back, because the controller may wait for them before taking AW.
+  // A head holds back the idle refill unless an initiator keeps it out. A
+  // write head without its beat still holds it back while the controller
+  // holds a W beat, because the port's W registers carry beats of granted
+  // fragments. A full controller stage counts as the initiators' hold when an
+  // untaken response stops the controller's response channel, or when the W
+  // beats due next are held back and the controller may wait for them.
   localparam int unsigned BUCKET_FRACTION_W = 8;
 
   logic             one_token;

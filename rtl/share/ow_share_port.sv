@@ -256,8 +256,7 @@ module ow_share_port
   assign balance_positive = !balance[BALANCE_W-1] && (balance != '0);
   assign w_credit         = balance_positive ? CREDIT_W'(balance) : '0;
 
-  // With no unclaimed beat in the port, a granted fragment or the head still
-  // waits for W, and an initiator that could send and does not holds it
+  // No unclaimed beat in the port and none offered
   assign w_withheld       = axi.wready && !axi.wvalid && !balance_positive;
 
   // ==========================================================================

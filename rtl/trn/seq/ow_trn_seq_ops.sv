@@ -98,15 +98,10 @@ module ow_trn_seq_ops
   // ==========================================================================
   // Apply time
   // ==========================================================================
-  // The code channel may hold a code for any time before the PHY takes it,
-  // so the apply time counts from the transfer of the last sweep code as
-  // the applied monitor shows it. Sweep codes leave the output register in
-  // the order they entered, so the last one is transferred when the count
-  // of sweep codes in the register drops from one to none. The first data
-  // op of a point is offered from the cycle after that transfer. The command
-  // generator takes four cycles from op to drive and the DFI path one more,
-  // so the data enable reaches the PHY well after CODE_APPLY_CYCLES. A window
-  // hands back only when the full apply time has passed.
+  // The code channel can hold a code for any time before the PHY takes it.
+  // The apply time therefore counts from the transfer of the last sweep code,
+  // which is the one that empties the count of sweep codes in the output
+  // register because they leave in order.
   logic [1:0] sweep_waiting;
   logic       sweep_pushed;
   logic       sweep_taken;
