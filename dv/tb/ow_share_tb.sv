@@ -209,10 +209,10 @@ module ow_share_tb
     DEFAULT_WINDOW, {(WINDOWS - 1) {window_t'('0)}}
   };
 
-  // Undriven, the BIST requests enter ow_share in rank 3, inside the default
-  // window, and reach the controller with the rank bits cleared again, so
-  // tests written before the windows run their BIST traffic unchanged. Their
-  // mission addresses stay below the rank bits.
+  // With the windows undriven, BIST requests enter ow_share in rank 3 inside
+  // the default window and reach the controller with the rank bits cleared,
+  // so tests without windows see their own BIST addresses. Their mission
+  // addresses stay below the rank bits.
   localparam logic [AXI_ADDR_W-1:0] DEFAULT_RANK_BITS = AXI_ADDR_W'(DEFAULT_RANK) << AXI_RANK;
 
   function automatic map_t tb_map();

@@ -1031,7 +1031,7 @@ class OwedWrites:
 
 
 def quiet_stretches(share, owed, first, last, least):
-    """(first cycle, cycles, BIST beats) of each run of at least least cycles with no mission data beat.
+    """(first cycle, cycles, BIST beats) of each run at least `least` cycles long with no mission data beat.
 
     A cycle in which a mission write owes W beats to the controller is not quiet, because every later
     W beat, the BIST's included, waits for the initiator.
