@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk  OpenROAD flow settings for ow_top and its units on ASAP7
+# config.mk : OpenROAD flow settings for ow_top and its units
 # =============================================================================
 
 PROJECT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -44,10 +44,10 @@ export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.60
 
 # Timing repair
-# Hold is repaired to 10 ps beyond the constraint, 20 ps in ow_issue, because
-# the routed wires differ a little from the estimate of the repair. With a
-# margin of 0 ps and of 10 ps, ow_issue ended 1.6 ps and 1.3 ps short of hold
-# at the fast corner on a few paths between its registers once routed.
+# Hold is repaired to 10 ps beyond the constraint, because the routed wires
+# differ a little from the estimate of the repair. ow_issue takes 20 ps,
+# because with 10 ps a few paths between its registers ended 1.3 ps short
+# of hold at the fast corner once routed.
 export HOLD_SLACK_MARGIN   = 10
 
 # Die size
@@ -72,21 +72,21 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
 endif
 
 # Hold repair of ow_addr
-# In ow_addr the flow's hold repair after the clock tree stops at its cap
-# of about 1,600 buffers with hold still failing, at WC on returns that go
-# from the input ports straight into registers and at BC inside the step
-# buffer. A second pass with a higher cap repairs the rest.
+# A second hold repair with a higher cap follows the clock tree in ow_addr.
+# The flow's own repair stops at its cap of about 1,600 buffers with hold
+# still failing, at WC on returns from the input ports straight into
+# registers and at BC inside the step buffer.
 ifeq ($(UNIT),ow_addr)
 export CORE_UTILIZATION    = 20
 export POST_CTS_TCL        = $(PROJECT)/syn/hold_repair.tcl
 endif
 
 # Macro floorplan of ow_issue
-# Placed by the macro placer, the read tracker macro left router DRC
-# violations on M4 along its pin edge, shorts to the grid among them, with
-# the core filled to 35% or 45% and with rows kept 5 um from its sides. It is
-# placed by hand at the left edge of the core with its pins facing open rows,
-# and the ports keep off that edge.
+# The read tracker macro is placed by hand at the left edge of the core with
+# its pins facing open rows, and the ports keep off that edge. Placed by the
+# macro placer, it left router DRC violations on M4 along its pin edge
+# (shorts to the grid among them) at 35% and 45% fill, with or without rows
+# kept 5 um from its sides.
 ifeq ($(UNIT),ow_issue)
 export CORE_UTILIZATION    = 35
 export HOLD_SLACK_MARGIN   = 20

@@ -1,5 +1,5 @@
 # =============================================================================
-# ow_top.sdc  Clock and port constraints for ow_top and its units
+# ow_top.sdc : clock and port constraints for ow_top and its units
 # =============================================================================
 
 # ASAP7 time unit is the picosecond
@@ -10,13 +10,11 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port clock
 # Every port is timed from a virtual clock that stands for the clock at the
-# registers on the far side of the port. Its latency is a budget, not a
-# measured tree. Outside the block it is the integration's budget for the
-# clock of the neighbouring logic, counted from the clk pin. Between units
-# it cancels, because every inter-unit budget below adds up for any trees
-# (section "Inter-unit ports"), so no unit's tree has to follow it. Trees
-# measured under a port clock taken from them did not settle, because the
-# tree builder spends skew on the port paths.
+# registers on the far side of the port. Its latency is a budget for the
+# neighbouring logic, counted from the clk pin. Between units it cancels,
+# because the inter-unit budgets below add up for any trees. The latency is
+# not taken from the built trees, because the tree builder then spends skew
+# on the port paths and the trees do not settle.
 set port_latency 100.0
 
 create_clock -name port_clk -period $clock_period
