@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run.py  Regression runner for the cocotb test lists
+# run.py : regression runner for the cocotb test lists
 # =============================================================================
 
 import argparse

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check_pnr.py  Sign-off check of one routed unit
+# check_pnr.py : sign-off check of one routed unit
 # =============================================================================
 
 import json

@@ -1,5 +1,5 @@
 # =============================================================================
-# hold_repair.tcl  Hold repair past the flow's buffer cap
+# hold_repair.tcl : hold repair past the flow's buffer cap
 # =============================================================================
 
 # The flow's hold repair after the clock tree stops at a cap on added

@@ -1,5 +1,5 @@
 # =============================================================================
-# ow_issue_macros.tcl  Macro placement of ow_issue
+# ow_issue_macros.tcl : macro placement of ow_issue
 # =============================================================================
 
 # The read tracker macro has its signal pins on M4 along one side edge. It

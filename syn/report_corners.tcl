@@ -1,5 +1,5 @@
 # =============================================================================
-# report_corners.tcl  Slack by corner and routing status
+# report_corners.tcl : slack by corner and routing status
 # =============================================================================
 
 # The final report of the flow gives the worst slack over both corners

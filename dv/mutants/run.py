@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run.py  Plants each mutant in a copy and runs its test
+# run.py : plants each mutant in a copy and runs its test
 # =============================================================================
 
 import argparse
