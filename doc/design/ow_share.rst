@@ -619,8 +619,9 @@ The testbench gives the reset map. The window, commit, engine idle and busy
 window inputs are taken only when ``windows_driven`` is set. Other tests get
 one window over all of rank 3. Their BIST addresses are moved into rank 3 on
 the way into ow_share and back out of it on the way to the controller, so
-those tests run their BIST traffic in online mode unchanged. Unless a test drives the busy mask, the window tests
-mark every window busy while the engine or the BIST model holds an op.
+those tests run their BIST traffic in online mode unchanged. Unless a test
+drives the busy mask, the window tests mark every window busy while the
+engine or the BIST model holds an op.
 
 The checker ``ow_share_chk`` is bound in and carries the handshake, count and
 alternation properties and the wait bound as assertions. For the windows it
@@ -795,20 +796,18 @@ Test                      TM AR  CPU AR  TM AW  CPU AW
 
 The traffic manager sends no reads in ``delayed_write_data``.
 
-On this version the bucket proof (tasks prove and pdr), the firewall proof,
-the four wait_arb and six route_merge tasks of the ``formal`` target and the
-bounded wait and route proofs pass. The wait bound with windows and online BIST grants
-(``formal-online``) was not run.
+The bucket proof (tasks prove and pdr), the firewall proof, the four
+wait_arb and six route_merge tasks of the ``formal`` target and the bounded
+wait and route proofs pass on this version. The wait bound with windows and
+online BIST grants (``formal-online``) was not run.
 
-Before the BIST request stage was added, the unit alone, behind a flat
-wrapper that takes the map as an input and with the port delays of the
-top-level constraints, was synthesized by hand outside the make targets. By
-the synthesis estimate before placement its period was 2,005 ps against the
-3,125 ps clock at the slow corner. The latest path ran from the map input
-through the decode of a mission head, the window compare and the AW arbiter
-to the BIST AW ready. The BIST ready now comes from the stage's registered
-ready, and the BIST lane's decode, compare and remap end in the stage. This
-version has not been synthesized alone.
-``make synth`` of the whole ow_top with this version gave a worst setup
-slack of 795.2 ps at the slow corner before placement, on a path from the
-address map register to the write-order queue.
+``make synth`` of the whole ow_top gave a worst setup slack of 795.2 ps at
+the slow corner before placement, on a path from the address map register to
+the write-order queue. The unit has not been synthesized alone with the BIST
+request stage. Without the stage, a synthesis of the unit alone outside the
+make targets (flat wrapper with the map as an input, port delays of the
+top-level constraints) estimated a period of 2,005 ps against the 3,125 ps
+clock at the slow corner. Its latest path ran from the map input through the
+decode of a mission head, the window compare and the AW arbiter to the BIST
+AW ready. The BIST ready is taken from the stage's registered ready, and the
+BIST lane's decode, compare and remap end in the stage.
