@@ -280,19 +280,21 @@ alone. A pass at a fenced boundary whose ``hits`` leave out a marked window
 waits for ``engine_idle`` before it starts, so the replaced windows are
 released only once every op of the earlier passes has its response. When the
 old mask lies within the new ``hits`` the fence is left to issue and the pass
-starts at once, so a run inside one window keeps its rate. A PAUSE is a fenced
-boundary as well when the last pass that emitted steps had a write or the
-descriptor waiting on the pass channel is an element with a write. The mask is
-then cleared in the first cycle of the wait or count with ``engine_idle`` high
-and, for the second case, the descriptor valid. The fetch side loads the
-PAUSE's successor as soon as the PAUSE is taken. It passes over LOOP
-instructions in two cycles each and unwinds one loop level per cycle, so the
-descriptor is valid at the latest 14 cycles after the PAUSE is taken (four
-loops left and four entered), which is within the first 13 cycles of its
-count. Of two PAUSE instructions in a row only the second sees the element, so
-a read-only pass before them keeps its windows through the first. The mask is
+starts at once, so a run inside one window keeps its rate. The mask is
 cleared at START and in every state other than ACTIVE, STOPPING and ABORTING,
 which is the end of the run and the end of an abort.
+
+A PAUSE is a fenced boundary as well when the last pass that emitted steps
+had a write or the descriptor waiting on the pass channel is an element with
+a write. The mask is then cleared in the first cycle of the wait or count
+with ``engine_idle`` high and, for the second case, the descriptor valid.
+The fetch side loads the PAUSE's successor as soon as the PAUSE is taken. It
+passes over LOOP instructions in two cycles each and unwinds one loop level
+per cycle, so the descriptor is valid at the latest 14 cycles after the
+PAUSE is taken (four loops left and four entered), which is within the first
+13 cycles of its count. Of two PAUSE instructions in a row only the second
+sees the element, so a read-only pass before them keeps its windows through
+the first.
 
 The mask is driven to the share unit as ``run.windows_busy``, which tells it
 which old window versions are still needed. It is a register that follows the

@@ -155,8 +155,10 @@ CODE_DATA writes to a rank in training are refused and tracking leaves such
 a rank alone, so these are the values the PHY holds, including those set by
 an override, a tracking step or an aborted sweep. A phase of a step waits
 while the shadow is busy, so no sweep code of the step goes out before the
-held override. The result jobs write the shadow value to a failing lane
-and the new value to the others. The final eye of a Vref step takes no new
+held override.
+
+The result jobs write the shadow value to a failing lane and the new value
+to the others. The final eye of a Vref step takes no new
 copy. A byte that fails a Vref scan gets back its read Vref and its read DQS
 or write DQ delay, which the scan's eye sweeps moved, and is skipped by the
 final eye. A failed write scan fails every unskipped byte, so its final eye
@@ -219,14 +221,14 @@ data enable reaches the PHY at least CODE_APPLY_CYCLES after the code.
 The window counter counts while INTERVAL is not 0 and some rank is tracked,
 and holds when it reaches INTERVAL. A due window waits for the end of a run.
 It picks the next tracked rank after the last window that ran, lets the
-tracker's tracked bytes settle for one cycle and requests the DFI with type 0,
-which restarts the counter, unless a START is taken in that cycle. After
-the grant it opens the training row, waits for ``window.latched``, writes the left probes of the tracked
-bytes, writes and reads back column 0, waits until the left write's data
-enables are out (the left read is in the tag queue, which the command
-generator allows only after the write data, or the command generator is
-idle), writes the right probes,
-writes and reads back column 8 and closes the row. The left read may still
+tracker's tracked bytes settle for one cycle and requests the DFI with
+type 0, which restarts the counter, unless a START is taken in that cycle. After
+the grant it opens the training row, waits for ``window.latched``, writes
+the left probes of the tracked bytes, writes and reads back column 0, waits
+until the left write's data enables are out (the left read is in the tag
+queue, which the command generator allows only after the write data, or the
+command generator is idle), writes the right probes, writes and reads back
+column 8 and closes the row. The left read may still
 be in flight when the right probes are written, because a read does not
 depend on the write DQ delay. The eye votes the two reads as a two-point
 sweep of one burst each, and its ``point_pass`` of each point gives

@@ -102,24 +102,25 @@ bit, its current values become the trained values and its counters clear.
 4 Windows
 =========
 
-The center and probe outputs are latched once per window, in the first
-cycle in which ``window.opened`` is set and the waiting flag of the applied
+The center and probe outputs are latched once per window, in the first cycle
+in which ``window.opened`` is set and the waiting flag of the applied
 monitor, registered with the codes, shows that no code waited in the code
-output register in the cycle before. Every code transferred before the
-latch has then reached the centers. ``window.latched`` is set from the next
-cycle until ``window.opened`` falls, and the sequencer sends no probe before
-it. ``byte_ok`` is registered from ``window.rank`` in every cycle. For each byte,
-``offset = max(half - GUARD, 1)``, where *half* is the byte's ``trained_half``
-from the rank's last training, or WRITE_MIN/2 when none was given since
-reset, and the probes are the center minus and plus the offset, clipped to
-0 and 127. ``byte_ok`` is set for a tracked rank and a byte with neither a
-write drift flag nor a collapse bit. On ``window.result`` every byte that is
-not held is decided from its latched center: left fails only, +1;
-right fails only, −1; both fail, center kept and COLLAPSE set. A byte the
-window did not probe is skipped by the eye and passes both probes, so it
-keeps its center, and a change of TRACK_EN or CODE_LOCK during a window acts
+output register in the cycle before. Every code transferred before the latch
+has then reached the centers. ``window.latched`` is set from the next cycle
+until ``window.opened`` falls, and the sequencer sends no probe before it.
+``byte_ok`` is registered from ``window.rank`` in every cycle. For each
+byte, ``offset = max(half - GUARD, 1)``, where *half* is the byte's
+``trained_half`` from the rank's last training, or WRITE_MIN/2 when none was
+given since reset, and the probes are the center minus and plus the offset,
+clipped to 0 and 127. ``byte_ok`` is set for a tracked rank and a byte with
+neither a write drift flag nor a collapse bit. On ``window.result`` every
+byte that is not held is decided from its latched center: left fails
+only, +1; right fails only, −1; both fail, center kept and COLLAPSE set. A
+byte the window did not probe is skipped by the eye and passes both
+probes, so it keeps its center, and a change of TRACK_EN or CODE_LOCK during a window acts
 after it. A move past the field or further than WRITE_LIMIT from the trained
-value sets the write drift flag instead. ``decided`` and the new centers are registered in the same edge.
+value sets the write drift flag instead. ``decided`` and the new centers are
+registered in the same edge.
 
 During training every write DQ code sets the byte's center. Outside
 training the sweep codes of the window's rank while its centers are latched,
