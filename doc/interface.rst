@@ -468,14 +468,15 @@ without PSLVERR and leaves STATE, the log and the counters unchanged. STATUS
 shows ERROR 6 with ERROR_INDEX 0 and IRQ MAP_ERROR is raised. ERROR shows 6
 until the next CTRL write with START or SOFT_RESET that is not refused with
 PSLVERR, or until a fatal error.
-An accepted START clears the failure log, every failure-map
-counter, the write error capture and the storm state. A STATUS read that
-follows the START write already shows BUSY, and STATE shows waiting or running
-from the second cycle after the write. In offline mode STATE is
-1 until no mission transaction is outstanding and then 2. In online and
-diagnostic mode STATE is 1 while a window drain is in progress (section 7.5)
-and then 2. At END, STATE becomes stopping (8) until every op has its
-response and every compare is logged, and then done.
+
+An accepted START clears the failure log, every failure-map counter, the
+write error capture and the storm state. A STATUS read that follows the
+START write already shows BUSY, and STATE shows waiting or running from the
+second cycle after the write. In offline mode STATE is 1 until no mission
+transaction is outstanding and then 2. In online and diagnostic mode STATE
+is 1 while a window drain is in progress (section 7.5) and then 2. At END,
+STATE becomes stopping (8) until every op has its response and every compare
+is logged, and then done.
 
 ABORT stops new steps and drops the ops that the issue unit has not picked.
 The issue unit picks no op from the third cycle after the access cycle of the
@@ -510,14 +511,14 @@ and is never passed to any port.
 
 A write of CTRL.SOFT_RESET returns the sequencer, issue, compare and the
 failure map's control state to reset in the next cycle. STATE becomes idle.
-The log, every failure-map counter, the storm state, the row table
-and the write error capture are cleared, as by an accepted START, and so are
-the bitmap, BITMAP_OVF and STATUS.BITMAP_OVERFLOW. STRAY_COUNT, VIOL_COUNT
-and VIOL_ADDR keep their values. BIST responses that
-arrive afterwards are consumed and dropped without being counted as stray.
-STATUS.SRST_BUSY is set in the STATUS read that follows the write and stays
-set, and START is refused, until no BIST ID is outstanding. Mission traffic is not affected. A controller that never answers
-leaves SRST_BUSY set until the block reset.
+The log, every failure-map counter, the storm state, the row table and the
+write error capture are cleared, as by an accepted START, and so are the
+bitmap, BITMAP_OVF and STATUS.BITMAP_OVERFLOW. STRAY_COUNT, VIOL_COUNT and
+VIOL_ADDR keep their values. BIST responses that arrive afterwards are
+consumed and dropped without being counted as stray. STATUS.SRST_BUSY is set
+in the STATUS read that follows the write and stays set, and START is
+refused, until no BIST ID is outstanding. Mission traffic is not affected. A
+controller that never answers leaves SRST_BUSY set until the block reset.
 
 7.5 Quarantine windows
 ----------------------
@@ -764,16 +765,16 @@ is the number of failing rows of the bank inside the window.
 --------------
 
 CTRL.CLASSIFY starts the classifier, which reads the log records 0 to
-LOG_COUNT − 1 in order and writes the CLASS field of each. STATUS.CLASSIFY_BUSY
-is set until the last record is written, and log words read meanwhile may
-show either class. CLASSIFY while STATUS.BUSY or STATUS.CLASSIFY_BUSY is set
-returns PSLVERR and has no effect. An accepted START stops a classification
-in progress, and the new run's records are unclassified until the next
-CLASSIFY. A record of type 1 is given class 0. A
-record of type 0 is given the first class in the table below whose rule holds
-for it, with the counters, storms, row table and bank row counts as they are
-when the classifier reads it, and *TL*, *TR* and *TC* the thresholds of
-section 9.2.
+LOG_COUNT − 1 in order and writes the CLASS field of each.
+STATUS.CLASSIFY_BUSY is set until the last record is written, and log words
+read meanwhile may show either class. CLASSIFY while STATUS.BUSY or
+STATUS.CLASSIFY_BUSY is set returns PSLVERR and has no effect. An accepted
+START stops a classification in progress, and the new run's records are
+unclassified until the next CLASSIFY. A record of type 1 is given class 0. A
+record of type 0 is given the first class in the table below whose rule
+holds for it, with the counters, storms, row table and bank row counts as
+they are when the classifier reads it, and *TL*, *TR* and *TC* the
+thresholds of section 9.2.
 
 =====  ========  ==============================================================
 Class  Name      Rule
@@ -812,13 +813,13 @@ never sees a read and a write to one address outstanding together.
   program order. Steps on different rows overlap.
 
 Steps on different addresses are otherwise independent and their ops may
-reach the controller in any order, so the log is in read-return order and not
-in program order. Passes that only read are not fenced, so the reads of one
-address from a run of read-only passes with no fenced boundary between them
-may reach the controller, and return, in any order, however many passes
+reach the controller in any order, so the log is in read-return order and
+not in program order. Passes that only read are not fenced, so the reads of
+one address from a run of read-only passes with no fenced boundary between
+them may reach the controller, and return, in any order, however many passes
 apart. Such a run can be long, because a diagnostic loop of a read-only
-element repeats without a fence until ABORT. The record of a failing read names that read's own element, op and
-iteration.
+element repeats without a fence until ABORT. The record of a failing read
+names that read's own element, op and iteration.
 
 10.2 Mission traffic
 --------------------
@@ -880,10 +881,10 @@ locked bursts and INCR bursts of one or two beats are sent whole as one
 fragment.
 
 Two beats is the largest fragment that lets a BIST element of one channel
-reach its share. While a mission fragment takes part in arbitration, the BIST takes at most one
-grant per mission grant on that channel, so with four-beat fragments and the
-mission beats split evenly between reads and writes a write-only element
-would be held to 1/9 of the beats.
+reach its share. While a mission fragment takes part in arbitration, the
+BIST takes at most one grant per mission grant on that channel, so with
+four-beat fragments and the mission beats split evenly between reads and
+writes a write-only element would be held to 1/9 of the beats.
 
 Each fragment has its own grant, and requests of the other port or the BIST
 may be granted between the fragments of one burst. The fragments of a burst
@@ -944,24 +945,21 @@ at its port. An untaken response stops the controller's R or B channel when
 the controller's response next in line goes to a port that holds such a
 beat. The R channel counts for AR heads and the B channel for AW heads. The
 W beats due next are those of the oldest granted write whose W beats have
-not all been sent to the controller. A full local
-responder that sends none of its answers is waiting for controller responses
-of their IDs, or for W beats that the initiator holds back. Controller
-backpressure therefore never refills the bucket, and an initiator that holds
-back W or leaves its responses untaken cannot starve the BIST, whether it
-holds up fragments of its own port or those of the other port behind it in
-the write-order queue.
+not all been sent to the controller. A full local responder that sends none
+of its answers is waiting for controller responses of their IDs, or for W
+beats that the initiator holds back. Controller backpressure therefore never
+refills the bucket, and an initiator that holds back W or leaves its
+responses untaken cannot starve the BIST, whether it holds up fragments of
+its own port or those of the other port behind it in the write-order queue.
 
-A BIST grant
-needs a whole token. The BIST can be granted on one channel in consecutive
-cycles while tokens last, so with no mission traffic and SHARE 255 a
-read-only or a write-only element is accepted at about one burst a cycle.
-When the bucket holds less than two tokens and the BIST
-has a read request that may be granted, its write request does not take part
-in AW arbitration in that cycle, so AW grants a waiting mission fragment
-instead. The bucket is
-cleared by the block reset and the soft reset. In offline mode the BIST needs
-no token and the bucket is not used.
+A BIST grant needs a whole token. The BIST can be granted on one channel in
+consecutive cycles while tokens last, so with no mission traffic and SHARE
+255 a read-only or a write-only element is accepted at about one burst a
+cycle. When the bucket holds less than two tokens and the BIST has a read
+request that may be granted, its write request does not take part in AW
+arbitration in that cycle, so AW grants a waiting mission fragment instead.
+The bucket is cleared by the block reset and the soft reset. In offline mode
+the BIST needs no token and the bucket is not used.
 
 In each cycle the level becomes the level plus the cycle's gain, less one
 token for each BIST grant of the cycle, capped at eight tokens. A BIST grant
@@ -971,10 +969,11 @@ with two tokens. A granted BIST request reaches the controller port as any
 other granted request (section 10.3).
 
 With both mission ports saturating, SHARE set to 32 and a BIST program that
-always has a request ready, BIST beats are between 11.5% and 13.5% of the data
-beats on R and W in every 4,096-cycle window of the run. An element with both
-reads and writes keeps the steps of one row in order (section 10.1), so walked
-with the column or the row fastest over a small window it can have too few
-requests ready to take its share. Walked with the bank group fastest it has
-16 row keys in flight. A mission fragment still never sees two BIST grants in a row on its
-channel while it takes part in arbitration.
+always has a request ready, BIST beats are between 11.5% and 13.5% of the
+data beats on R and W in every 4,096-cycle window of the run. An element
+with both reads and writes keeps the steps of one row in order (section
+10.1), so walked with the column or the row fastest over a small window it
+can have too few requests ready to take its share. Walked with the bank
+group fastest it has 16 row keys in flight. A mission fragment still never
+sees two BIST grants in a row on its channel while it takes part in
+arbitration.

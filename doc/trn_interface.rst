@@ -292,10 +292,10 @@ same cycle as the last counted cycle of GRANT.LIMIT grants.
 
 A request withdrawn by ABORT (section 8.6) is withdrawn in the cycle of the
 abort, which is the second cycle after the access cycle of the CTRL write
-that sets ABORT. An ack first sampled high in that cycle or later causes no grant,
-although ``phymstr_req`` is still high in that cycle and falls in the next.
-Only an ack first sampled high in an earlier cycle grants, and the abort then
-takes the path of section 8.6 for a run that holds its grant.
+that sets ABORT. An ack first sampled high in that cycle or later causes no
+grant, although ``phymstr_req`` is still high in that cycle and falls in the
+next. Only an ack first sampled high in an earlier cycle grants, and the
+abort then takes the path of section 8.6 for a run that holds its grant.
 
 After a grant ``phymstr_req`` stays high in the grant cycle and the cycle
 after it, because the block issues at least one command before any
@@ -849,12 +849,12 @@ it runs out. Each REF subtracts one.
 
 Let *c* be the number of refreshes owed, counted from the controller's count
 *P* of postponed refreshes at its ack (negative when refreshes were pulled
-in). With 0 ≤ *P* ≤ *G*, *c* = *P* − *G* + *d*. The controller counts at least
-what the DRAM owes, so the DRAM owes at most *c*. DDR4 allows at most 8
-refreshes owed and credits at most 8 pulled in, so the block keeps *c* within
-−8 to 8 by keeping *d* between *G* − 8 and 8 for every *P*, and at the
-hand-back *d* ≤ 0. A DRAM left ahead by an earlier run can end further ahead,
-without credit for the refreshes beyond 8.
+in). With 0 ≤ *P* ≤ *G*, *c* = *P* − *G* + *d*. The controller counts at
+least what the DRAM owes, so the DRAM owes at most *c*. DDR4 allows at most
+8 refreshes owed and credits at most 8 pulled in, so the block keeps *c*
+within −8 to 8 by keeping *d* between *G* − 8 and 8 for every *P*, and at
+the hand-back *d* ≤ 0. A DRAM left ahead by an earlier run can end further
+ahead, without credit for the refreshes beyond 8.
 
 7.2 Normal mode
 ---------------
@@ -902,12 +902,12 @@ PULL_IN refreshes and splits at *d* = −1.
 
 Before it lowers ``phymstr_req`` the block issues REF to every present rank
 with *d* > 0. At the hand-back −8 ≤ *c* ≤ 0 by the block's timer for every
-rank. The DRAM counts its intervals on its
-own phase, which can be up to one interval ahead of the block's timer, so
-the DRAM may be owed one refresh at the hand-back. The controller therefore
-resumes counting one refresh as postponed on every rank (section 3.3), and
-with at most seven more postponed the DRAM is never owed more than 8.
-Tracking windows issue no REF and change no debt.
+rank. The DRAM counts its intervals on its own phase, which can be up to one
+interval ahead of the block's timer, so the DRAM may be owed one refresh at
+the hand-back. The controller therefore resumes counting one refresh as
+postponed on every rank (section 3.3), and with at most seven more postponed
+the DRAM is never owed more than 8. Tracking windows issue no REF and change
+no debt.
 
 8 Training
 ==========
@@ -1239,16 +1239,16 @@ lanes' counters.
 9.4 Write tracking windows
 --------------------------
 
-A window counter counts the cycles in which TRACK_WIN.INTERVAL is non-zero and
-some rank is tracked. When it reaches INTERVAL a window is due. A due window
-is taken in the first cycle in which STATUS.BUSY is clear and the previous
-hand-back is complete. It requests the DFI (type 0) in the third cycle after,
-and the counter restarts from 0 in the second. A window taken in the access
-cycle of an accepted START, or in one of the two cycles before, therefore
-requests the DFI with BUSY set in one of the three cycles after that access
-cycle, and the run requests the DFI after the window's hand-back or refusal.
-A window due during a run waits for the run's end and is
-not counted as skipped. Windows go round robin over the tracked ranks in
+A window counter counts the cycles in which TRACK_WIN.INTERVAL is non-zero
+and some rank is tracked. When it reaches INTERVAL a window is due. A due
+window is taken in the first cycle in which STATUS.BUSY is clear and the
+previous hand-back is complete. It requests the DFI (type 0) in the third
+cycle after, and the counter restarts from 0 in the second. A window taken
+in the access cycle of an accepted START, or in one of the two cycles
+before, therefore requests the DFI with BUSY set in one of the three cycles
+after that access cycle, and the run requests the DFI after the window's
+hand-back or refusal. A window due during a run waits for the run's end and
+is not counted as skipped. Windows go round robin over the tracked ranks in
 ascending order, starting after the rank of the last window that ran.
 
 From the grant a window runs the following sequence.
