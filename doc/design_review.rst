@@ -11,16 +11,16 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added
-cases 11 to 16. The table below gives each failing case, its severity, the fix
-or the reason for none, and the test or run that covers it. A test named here
-is a line of the test lists run by ``make test``, and a model is run by
+cases 11 to 16. The table below gives each failing case, its severity, the
+fix or the reason for none, and the test or run that covers it. A test named
+here is a line of the test lists run by ``make test``, and a model is run by
 ``make model``. Cases 17 to 21 come from a review of the windows and share
 plan, and cases 22 to 36 from a review of its specification before the RTL
-was written, in part by the window model. Cases 37 to 42 come from a review of the plan
-for BIST grants in consecutive cycles and per-window hold release, before its
-RTL, and from the window model with two windows. Cases 43 to 46 come from a
-review of the window release at a PAUSE and of the idle refill rule of the
-BIST share.
+was written, in part by the window model. Cases 37 to 42 come from a review
+of the plan for BIST grants in consecutive cycles and per-window hold
+release, before its RTL, and from the window model with two windows. Cases
+43 to 46 come from a review of the window release at a PAUSE and of the idle
+refill rule of the BIST share.
 
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 No.   Failing case                                                Severity     Fix                                                         Covered by
@@ -159,8 +159,8 @@ No.   Failing case                                                Severity     F
       channel, and the other port's AR heads behind the full                   its beat untaken exempts the stage-full, ID-limit and
       stage or at their ID limit still stopped the refill.                     local-responder terms of both ports' heads on that
                                                                                channel.
-46    The interface specification said an initiator holds back W  medium       The specification now counts W as held back only with a W   share_win_share_limit_first_beat
-      while any write of its port waits for W, so a head at its                beat balance that is not positive, as the RTL does.
+46    The interface specification said an initiator holds back W  medium       The specification counts W as held back only with a W beat  share_win_share_limit_first_beat
+      while any write of its port waits for W, so a head at its                balance that is not positive, as the RTL does.
       ID limit with its first beat in the port did not hold back
       the refill there, unlike the RTL.
 ====  ==========================================================  ===========  ==========================================================  ==============================================
