@@ -122,14 +122,15 @@ out of later sweeps, and the run goes on.
 
 Refresh is owed to each rank while the block owns the DFI. The sequencer
 keeps a debt per rank from one interval timer, refreshes ranks in normal
-mode at point boundaries, pulls in what the DRAM allows before write-leveling,
-MPR or VrefDQ training mode (where REF is not allowed), and splits a long
-sweep with a mode exit and entry when the debt comes too close to the limit. The amount it may
-pull in is bounded by the grant debt, because the controller may have
-postponed anything from none to the grant debt when it acked. Before the
-hand-back every rank's debt is paid. The DRAM counts its refresh intervals
-on its own phase, up to one interval ahead of the block's timer, so the
-controller counts one refresh as postponed when it gets the DFI back.
+mode at point boundaries, pulls in what the DRAM allows before
+write-leveling, MPR or VrefDQ training mode (where REF is not allowed), and
+splits a long sweep with a mode exit and entry when the debt comes too close
+to the limit. The amount it may pull in is bounded by the grant debt,
+because the controller may have postponed anything from none to the grant
+debt when it acked. Before the hand-back every rank's debt is paid. The DRAM
+counts its refresh intervals on its own phase, up to one interval ahead of
+the block's timer, so the controller counts one refresh as postponed when it
+gets the DFI back.
 
 At the end every changed mode register is written back, the banks are
 precharged, owed refreshes are issued, and the DFI is handed back. ABORT
@@ -179,12 +180,12 @@ an output register that holds it until the PHY takes it, which the PHY does
 within 16 cycles. A waiting tracking step carries a value computed from the
 code before it, so it is dropped when a sweep code or an override of the
 same code is transferred first. The override buffer is held from a window's
-request to its hand-back or refusal. The transfer
-updates the master copy in the same cycle, and the applied monitor tells the
-sequencer and the tracker the code and its source. The master copy and the
-fail masks are flops cleared by the reset. The eye edges are held in RAM
-behind the library's 1R1W wrapper, and a flop per entry makes an entry that
-was never written since reset read as zero.
+request to its hand-back or refusal. The transfer updates the master copy in
+the same cycle, and the applied monitor tells the sequencer and the tracker
+the code and its source. The master copy and the fail masks are flops
+cleared by the reset. The eye edges are held in RAM behind the library's
+1R1W wrapper, and a flop per entry makes an entry that was never written
+since reset read as zero.
 
 7 Protocol model
 ================
