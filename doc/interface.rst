@@ -948,9 +948,13 @@ W beats due next are those of the oldest granted write whose W beats have
 not all been sent to the controller. A full local responder that sends none
 of its answers is waiting for controller responses of their IDs, or for W
 beats that the initiator holds back. Controller backpressure therefore never
-refills the bucket, and an initiator that holds back W or leaves its
-responses untaken cannot starve the BIST, whether it holds up fragments of
-its own port or those of the other port behind it in the write-order queue.
+refills the bucket. An initiator that holds back W or leaves its responses
+untaken cannot starve the BIST through the fragments of its own port or
+through a full controller stage. A write head of the other port at its ID
+limit, or refused behind a full local responder, whose W beats wait in the
+write-order queue behind a fragment of that initiator, still holds back the
+refill. That initiator can then keep idle tokens from the BIST until it sends
+W (Known issues, section 2).
 
 A BIST grant needs a whole token. The BIST can be granted on one channel in
 consecutive cycles while tokens last, so with no mission traffic and SHARE
