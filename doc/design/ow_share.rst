@@ -801,9 +801,9 @@ wait_arb and six route_merge tasks of the ``formal`` target and the bounded
 wait and route proofs pass on this version. The wait bound with windows and
 online BIST grants (``formal-online``) was not run.
 
-``make synth`` of the whole ow_top gave a worst setup slack of 795.2 ps at
-the slow corner before placement, on a path from the address map register to
-the write-order queue. The unit has not been synthesized alone with the BIST
+``make synth`` of the whole ow_top gave a worst setup slack of 834 ps at the
+slow corner before placement, on a path from the address map register to the
+W beat balance of the CPU port. The unit has not been synthesized alone with the BIST
 request stage. Without the stage, a synthesis of the unit alone outside the
 make targets (flat wrapper with the map as an input, port delays of the
 top-level constraints) estimated a period of 2,005 ps against the 3,125 ps
