@@ -37,7 +37,7 @@ No.   Failing case                                                Severity     F
 4     A CPU read refused inside a window waited for an earlier    high         The refused request is accepted at once by a local          share_mixed_errors_one_id,
       read of the same ID, and the next read of that ID waited a               responder. Issue and completion counts place its answer     top_mission_offline_switch
       whole round trip behind it.                                              among the ID's responses.
-5     A read fail and a write SLVERR in one cycle, or a read      medium-high  At most one record per read, with any storm summary in   f  p_lanes_cross_one_read,
+5     A read fail and a write SLVERR in one cycle, or a read      medium-high  At most one record per read, with any storm summary in      fmap_lanes_cross_one_read,
       crossing eight lane thresholds, needed two records in a                  that record. Write errors are counted and the first is      fmap_dead_lane_row_fault, fmap_write_errors,
       cycle on a log that never stalls.                                        captured in registers.                                      top_march_fault_mix
 6     A B with source 1 and an ID not outstanding wrapped the     medium-high  A response with an unused source or an ID not outstanding   share_stray_responses, top_mission_stray,
@@ -261,9 +261,9 @@ T35   The PHY stalls ready while an override waits in the output  medium       A
       follows it and undoes it. An override presented before a                 held from a window's request to its hand-back or refusal,   trn_override_in_grant,
       window's grant went out inside the window and was                        and the first probe code waits for an empty output          trn_track_late_dq
       overwritten.                                                             register.
-T36   START accepted in the cycle a window falls due. BUSY is     medium       A window is requested only with BUSY clear and no START     trn_seq_window, trn_window_start_same_cycle*
-      set only in the next cycle, so the window raised a type-0                accepted in that cycle. A START during a pending window
-      request that either ran with BUSY set or was taken by the                request waits for its hand-back or refusal.
+T36   START accepted in the cycle a window falls due. BUSY is     medium       A window is taken only with BUSY clear. A START accepted    trn_seq_window, trn_window_start_same_cycle*
+      set only in the next cycle, so the window raised a type-0                from that cycle on requests the DFI after the window's
+      request that either ran with BUSY set or was taken by the                hand-back or refusal.
       run.
 T37   One write-dead DQ fails its whole byte in WL_CYCLE. The     medium       WL_CYCLE keeps per byte the candidate at which the most     trn_write_fail_ranks, trn_eye_first_pass
       byte is reported instead of the bit, and its seven good                  unskipped bits pass, the lowest on ties, and fails a byte
@@ -279,7 +279,7 @@ T39   The PHY holds phy_code_ready low for 5,000 cycles in a      medium       T
       nine refreshes.
 T40   The plan recorded a read's epoch when its enable reached    low          The specification's rule stands, with the tag and the       trn_track_epoch_filter,
       the PHY, one cycle after the register stage, so a burst                  epochs taken in the cycle the burst's first enable enters   trn_track_override_in_flight*
-      sampled with the old code could carry the new epoch and                  the register stage. Its wording now gives both sides of an
+      sampled with the old code could carry the new epoch and                  the register stage. Its wording gives both sides of an
       vote.                                                                    epoch change.
 T41   Rank 0 is tracked and the PHY takes each code 15 cycles     high         Outside training only the probe and decided codes of a      trn_track_late_run_dq,
       after it is presented. ABORT during WR_EYE leaves byte 7's               window whose centers are latched leave the tracker's        trn_override_run_end
