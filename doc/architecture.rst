@@ -131,6 +131,13 @@ admitted to a slot whose previous step still has ops in flight waits for them
 as if they were its own. This is conservative and needs no step tag in the
 read tracker. A slot with nothing in flight is taken first.
 
+A read-then-write step holds its context for about 90 cycles, so a
+sequential read-then-write element at 0.45 steps a cycle needs about 41 of
+the 64 contexts. That rate, 0.9 accepted bursts a cycle with reads and
+writes together, is the budget for mixed elements. Walked with the column
+fastest, such an element stays far below it, because rule 3 of section 3.2
+keeps the steps of one row in order.
+
 A picked write reserves a place in the fork before it enters the data
 generator, whose fixed latency has no stall. The fork offers AW and W
 independently and retires the entry when both have been taken.
@@ -203,9 +210,9 @@ write-order queue of 16 fragments.
 AR and AW each have an arbiter among the BIST and the two mission ports. The
 mission ports share it by weighted round robin with weights of one to four.
 While a mission request waits on a channel the BIST is never granted twice in
-a row on it, so a waiting request sees at most eight other grants. With the
-port register and the grant itself this is at most 10 of the 12 cycles that
-the specification allows. A mission write enters AW arbitration only once its
+a row on it, so a waiting request sees at most nine other grants. The wait
+is therefore at most 11 of the 12 counted cycles that the specification
+allows. A mission write enters AW arbitration only once its
 first W beat is at the port, so a slow W stream on one port cannot fill the
 write-order queue ahead of the other port.
 
@@ -303,9 +310,11 @@ new windows are cleared. A request in the stage belongs to a busy window,
 which stays in the BIST set until the request has its response, so a held
 slot released meanwhile never turns an allowed request into an outside one.
 
-ow_seq keeps a mask of the windows in use, set when an element or hammer
-whose range lies in a window starts, and cleared at a fenced pass boundary
-and at the end of the run. A commit pulse whose changed mask meets it stops
+ow_seq keeps a mask of the windows in use. A window's bit is set when an
+element or hammer whose range lies in the window starts. It is cleared once
+every earlier op has its response, at a fenced pass boundary whose next
+element or hammer does not use the window, in a PAUSE after a writing pass
+or before a writing ELEMENT, and after the end of the run. A commit pulse whose changed mask meets it stops
 the run with the window-change error. ow_seq starts no element or hammer
 while a drain is in progress.
 
@@ -314,11 +323,16 @@ while a drain is in progress.
 
 The bucket is a 12-bit register with eight fraction bits. It gains SHARE/256
 for each data beat on W and R at the controller port, or one whole token in
-a cycle with no data beat while no mission head waits, and loses one token per
-BIST grant. A head waits whenever it is valid and held by arbitration or by
-the controller side. Counting a head held by a full controller stage as not
-waiting would let idle refills push a 1/8 share to about 17.5% when the
-controller stalls AR and R at random. A DDR4-2400 channel leaves at least 256
+a cycle with no data beat while no mission head holds back the refill, and
+loses one token per BIST grant. A head holds back the refill when it takes
+part in arbitration, or when only the controller side keeps it out
+(interface specification, section 10.6). A full controller stage counts as
+the controller side only while no untaken response stops the controller's
+response channel and, for a write, while the controller holds back a W beat
+or the W beats due next are not held back by their initiator. Counting every
+head behind a full controller stage as not holding back the refill would let
+idle refills push a 1/8 share to about 17.5% when the controller stalls AR
+and R at random. A DDR4-2400 channel leaves at least 256
 idle cycles in 4,096 at 320 MHz, which would otherwise lift a 1/8 share to
 about 19%. The grant compares the registered level against one and two tokens. Below
 two, a BIST read that may be granted masks the BIST write before AW
