@@ -321,21 +321,21 @@ The rate of an element is the number of accepted AR or AW handshakes of that
 element, less one, divided by the cycles between the first and the last,
 with the first and last 64 handshakes left out as ramps. The test fails when
 the write or the read rate is below 0.9. The rates of the read-then-write
-elements are reported and not checked. In a read-then-write element with the
+elements are reported against the design budget of 0.9 and not checked. In a read-then-write element with the
 column fastest, consecutive steps fall in one row, so the row rule of the
 specification (section 10.1) serializes them and each step waits for a read
 and a write round trip. The fast-row element spreads consecutive steps over
 64 rows. The rates measured by ``make test`` (test ``top_streaming_rate``)
 are listed in the table below.
 
-===================================  ======  ========
+===================================  ======  ============
 Element                              Rate    Target
-===================================  ======  ========
+===================================  ======  ============
 Write, column fastest                1.000   0.9
 Read, column fastest                 1.000   0.9
-Read then write, row fastest         0.969   none
-Read then write, column fastest      0.015   none
-===================================  ======  ========
+Read then write, row fastest         0.955   0.9 (budget)
+Read then write, column fastest      0.015   0.9 (budget)
+===================================  ======  ============
 
 4.3 Diagnosis score
 -------------------
