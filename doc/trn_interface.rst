@@ -1325,29 +1325,29 @@ Bit   Name        Event
 ==========
 
 The figures the block must meet are listed in the table below, each with the
-planned test of ``make test`` that measures it. They are targets, not
-results.
+test that measures it in ``make test`` or ``make trn-full``. They are
+targets, not results.
 
-==================  ===============================================  ==========================
+==================  ===============================================  ====================================================
 Figure              Target                                           Measured by
-==================  ===============================================  ==========================
+==================  ===============================================  ====================================================
 pass-through        every DFI signal one cycle each way, no lost or  trn_passthrough_random
                     added cycle, full rate
 training time       one rank, every step, defaults, N = 8,           trn_train_time
                     refreshes included: CYCLES ≤ 250,000
-training accuracy   100 skew sets: every bit within ±1 tap of the    trn_train_accuracy
+training accuracy   100 skew sets: every bit within ±1 tap of the    trn_train_accuracy_full_001 to _100 (make trn-full)
                     model's center, WL within ±1 tap, gate within
                     ±16 taps of the preamble middle, Vref within ±2
                     steps, no mission read error afterwards
-read tracking       ramps of 1 tap per 1,000 cycles, excursions ±24  trn_track_read
+read tracking       ramps of 1 tap per 1,000 cycles, excursions ±24  trn_track_read_full (make trn-full)
                     (read DQS) and ±96 (gate), at least one mission
                     read burst per 16 cycles to each tracked rank:
                     within ±2 taps over 400,000 cycles
-write tracking      1 tap per 50,000 cycles, ±24 taps, two ranks,    trn_track_write
+write tracking      1 tap per 50,000 cycles, ±24 taps, two ranks,    trn_track_write_full (make trn-full)
                     INTERVAL 12,288: within ±2 taps over 600,000
                     cycles, windows ≤ 1% of cycles and ≤ 96 cycles
                     with a PHY read latency up to 30 cycles
-==================  ===============================================  ==========================
+==================  ===============================================  ====================================================
 
 12 Reset
 ========
