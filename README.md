@@ -228,7 +228,7 @@ with every step still running. The full-length runs are listed in
 | Dead bits, dead bytes and narrow eyes on reads and writes, two ranks, exactly those in the fail masks, FAILED with the interrupt | exact | exact | `make test` (trn_write_fail_ranks, trn_read_dead_bit, trn_read_narrow_bit) |
 | A byte whose read Vref optimum is far from the default | trained, not failed | trained | `make test` (trn_read_far_vref) |
 | Training time, one rank, every step, defaults, N = 8, refreshes included | at most 250,000 DFI cycles | 174,986 | `make test` (trn_train_time) |
-| Refreshes owed and pulled in per rank, DRAM model's count | at most 8 each | within the limit | `make test` (trn_refresh_grant_debt, trn_refresh_grant_no_postponed, trn_refresh_pull_in, trn_refresh_two_ranks, trn_write_refresh_two_ranks) |
+| Refreshes owed and pulled in per rank, DRAM model's count | at most 8 each | 0 to 9 owed and at most 8 pulled in on the DRAM model's grid, whose phase differs from the block's, so the model allows one owed beyond eight (known issues, section 3) | `make test` (trn_refresh_grant_debt, trn_refresh_grant_no_postponed, trn_refresh_pull_in, trn_refresh_two_ranks, trn_write_refresh_two_ranks) |
 | Read tracking, 1 tap per 1,000 cycles, ±24 taps (read DQS) and ±96 taps (gate), 400,000 cycles | within ±2 taps, no mission error | read DQS within 1, gate within 2, no error | `make trn-full` (trn_track_read_full); 100,000 cycles in `make test` (trn_track_read) |
 | Write tracking, 1 tap per 50,000 cycles, ±24 taps, two ranks, 600,000 cycles | within ±2 taps, windows at most 1% and 96 cycles | worst 3 taps (missed), windows 0.74% and 92 cycles, no mission error | `make trn-full` (trn_track_write_full); 120,000 cycles in `make test` (trn_track_write) |
 | Back-to-back reads under drift, threshold 4 | one step per threshold crossing | at least 4 fresh bursts between two steps of a byte | `make test` (trn_drift_back_to_back) |
