@@ -171,6 +171,10 @@ trn_register_reset_access            reset values, unknown and read-only address
                                      reserved bits, START refusals, CODE_DATA wait
                                      states and refusals, override to the PHY,
                                      W1C and irq
+trn_irq_status_other_access          a set IRQ_STATUS bit is cleared only by a one
+                                     written to it, not by writes of ones to other
+                                     registers, IRQ_STATUS reads with PWDATA high
+                                     or a W1C of other bits
 trn_passthrough_random               every DFI signal, random every cycle, both
                                      directions, one cycle each way
 trn_handover_traffic                 controller reads in flight at the grant
@@ -340,25 +344,32 @@ channel.
 5.1 Runs
 --------
 
-The results below come from ``python3 dv/run.py`` with the two lists
-``trn-top`` and ``trn-read`` on the committed design (simulator, eight tests
-in parallel). All 30 tests pass. The sum of the test times is about 550 s
-and the longest test takes about 53 s. The same 30 tests also pass with
+The results below come from runs of the lists ``trn-top`` and ``trn-read`` by
+the test runner of ``make test`` (``python3 dv/run.py``, simulator, eight
+tests in parallel) on the design before the restore, code-source and tracker
+changes. All 30 tests of that time passed. The sum of the test times was about
+550 s and the longest test took about 53 s. The same 30 tests also passed with
 ``python3 dv/run.py --sim verilator``, which the coverage runs use.
+``trn_irq_status_other_access``, added to ``trn-top`` later, is not among
+them.
 
-Earlier runs of the same tests found five faults, each fixed in the design
-since: a bound checker that asserted in the first cycle after reset, read
-Vref scans that moved the Vref code instead of the read DQS delay, a sweep
-point whose first read enable came 1 to 3 cycles after its last code
-transfer, a CTRL write with START and ABORT that started a run, and a
-testbench setting (a coarse step of 64 taps) under which write leveling can
-lock one CK late, which the specification now refuses.
+The bound checkers are held off in reset and in the first cycle after it.
+RD_VREF sweeps the read eye with the read DQS code at each Vref point
+(training interface specification, section 8.4), which trn_read_train_1 to _3
+and trn_read_far_vref check through the Vref they reach. The first data enable
+of a sweep point reaches the PHY no earlier than four cycles after the point's
+last code (training interface specification, section 4.1), and the PHY model
+checks this in every training run of the read and refresh tests. A CTRL write
+with START and ABORT starts nothing (section 5.3 of that specification), which
+trn_abort_before_grant checks. START is refused with SWEEP.COARSE_STEP_LOG
+above 5 (section 8.1), and the tests keep the coarse step at 32 taps. No test
+tries START with a larger coarse step, as the known issues list.
 
 5.2 Figures
 -----------
 
 The figures measured by the tests are listed in the table below, each with
-the test that measured it.
+the test that measured it (``make test``).
 
 ==================================  ==========================================  ===============================
 Figure                              Measured                                    Test
@@ -392,17 +403,20 @@ the accuracy target over 100 skew sets were not measured by these lists.
 ----------------------------
 
 The lists ``trn-write`` and ``trn-drift`` were run with ``python3 dv/run.py``
-on the committed design in a clean checkout (simulator), together with
-``trn-top`` and ``trn-read``. Of the 43 tests 42 pass and
-``trn_track_write`` fails (section 5.4). The 30 tests of ``trn-top`` and
-``trn-read`` pass with the model's dead bytes added and the new WIDTH reset
-value. With the two new lists alone and eight tests in parallel, on a
-machine with a load of about 20 from other runs, the wall time was 2 minutes
-50 seconds and the sum of the test times about 1,070 s. Four tests took
-over 90 s there: ``trn_train_time`` (152 s, a run with the register defaults
-that cannot be shortened), ``trn_track_write`` (130 s), ``trn_write_fail_ranks``
-(108 s) and ``trn_track_read`` (102 s). At a load of about 10 the wall time
-was 2 minutes 7 seconds and the longest test took 112 s.
+on the design before the restore, code-source and tracker changes, in a clean
+checkout (simulator), together with ``trn-top`` and ``trn-read``. Of the 43
+tests of that time 42 passed and ``trn_track_write`` failed (section 5.5). The
+30 tests of ``trn-top`` and ``trn-read`` passed there with the model's dead
+bytes added and the new WIDTH reset value. The training time of
+``trn_train_time`` was measured again on the design with the restore of
+failing lanes, before the code-source and tracker changes. With the two new
+lists alone and eight tests in parallel, on a machine with a load of about 20
+from other runs, the wall time was 2 minutes 50 seconds and the sum of the
+test times about 1,070 s. Four tests took over 90 s there: ``trn_train_time``
+(152 s, a run with the register defaults that cannot be shortened),
+``trn_track_write`` (130 s), ``trn_write_fail_ranks`` (108 s) and
+``trn_track_read`` (102 s). At a load of about 10 the wall time was 2 minutes
+7 seconds and the longest test took 112 s.
 
 The figures measured by these lists are listed in the table below, each
 with the test that measured it (``make test``).
