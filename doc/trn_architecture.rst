@@ -10,10 +10,10 @@ Owerri PHY training architecture
 ===========
 
 ``ow_trn_top`` is placed between the DDR4 controller's DFI and the PHY's DFI
-of the Owerri-MBIST channel. It runs on the DFI clock (300 MHz in the
-system, laid out at 320 MHz like the BIST) with one synchronous reset. Seven
-units are connected through SystemVerilog interfaces with modports, and the
-top level has flat ports. The units are listed in the table below.
+of the Owerri-MBIST channel. It runs on the DFI clock (300 MHz in the system,
+synthesized at 320 MHz like the BIST) with one synchronous reset. Seven units
+are connected through SystemVerilog interfaces with modports, and the top
+level has flat ports. The units are listed in the table below.
 
 ============  ================================================================
 Unit          Contents
@@ -109,16 +109,18 @@ read back), write eye with deskew, and write Vref scan in VrefDQ training
 mode. The two Vref scans end with a final eye sweep at the chosen point, in
 which the minimum width is applied.
 
-Every step is a sweep of one code kind. At each point the sequencer writes
-the point's code to every byte still in the run through the code channel,
-waits the PHY's four-cycle apply time, issues N bursts or pulses, and waits
-for the eye unit's vote of all N results before the next point. The eye unit
-keeps per-bit failing-result counters, votes each bit per point, tracks the
-widest passing run per bit (or the first edge per byte), and at the end of
-the sweep gives edges, centers, deskews and widths computed by shifts. A lane
-that fails a step gets back the codes that the master copy held when the
-step began, is recorded in the fail mask of its rank and step and is left
-out of later sweeps, and the run goes on.
+Every step is a sweep of one code kind. At each point the sequencer writes the
+point's code to every byte still in the run through the code channel, waits
+the PHY's four-cycle apply time, issues N bursts or pulses, and waits for the
+eye unit's vote of all N results before the next point. The eye unit keeps
+per-bit failing-result counters, votes each bit per point, tracks the widest
+passing run per bit (or the first edge per byte), and at the end of the sweep
+gives edges, centers, deskews and widths computed by shifts. A lane that fails
+a step gets back the codes that the PHY held before the step, is recorded in
+the fail mask of its rank and step and is left out of later sweeps, and the
+run goes on. The step copies those codes only once every earlier code of the
+rank, an override accepted before START included, has reached the PHY, and its
+first sweep code waits for the copy.
 
 Refresh is owed to each rank while the block owns the DFI. The sequencer
 keeps a debt per rank from one interval timer, refreshes ranks in normal
@@ -153,23 +155,24 @@ further apart than the longest read round trip, so an old epoch never wraps
 around to the current one. Read tracking follows its target drift only with
 mission reads to the rank (one burst per 16 cycles in the target). With the
 defaults and two tracked ranks, the two reads of each window follow no more
-than about one tap per 200,000 cycles.
+than about one tap per 197,000 cycles.
 
-Write tracking is active. At a programmed interval the sequencer takes the
-DFI for one tracked rank in turn. A window is requested only with no run
-busy and no START in that cycle, and a START waits for a pending window.
-After the write switch the sequencer opens the training row, and once the
-code output register is empty the tracker latches each byte's write DQ
-center. Each byte's code is set a guard inside the left edge of its trained
-eye and one burst is written and read back. As soon as that write's data has
-passed, the code is set a guard inside the right edge for a second write and
-read, without waiting for the first read. The tracker moves each byte by one
-tap from its latched center, away from a failing probe. The probe codes do
-not change the tracker's current values. The decided codes are written
-back, the row is closed, and the DFI is handed back four cycles after the
-last code transfer. A move or step
-that would pass the drift limit or the field end is not sent, and the lane
-is flagged and held until software clears the flags.
+Write tracking is active. At a programmed interval the sequencer takes the DFI
+for one tracked rank in turn. A due window is taken only in a cycle with no
+run busy and the previous hand-back complete, and it requests the DFI three
+cycles later. A START accepted in the cycle the window is taken or later
+requests the DFI after the window's hand-back or refusal. After the write
+switch the sequencer opens the training row, and once the code output register
+is empty the tracker latches each byte's write DQ center. Each byte's code is
+set a guard inside the left edge of its trained eye and one burst is written
+and read back. As soon as that write's data has passed, the code is set a
+guard inside the right edge for a second write and read, without waiting for
+the first read. The tracker moves each byte by one tap from its latched
+center, away from a failing probe. The probe codes do not change the tracker's
+current values. The decided codes are written back, the row is closed, and the
+DFI is handed back four cycles after the last code transfer. A move or step
+that would pass the drift limit or the field end is not sent, and the lane is
+flagged and held until software clears the flags.
 
 6 Codes
 =======
@@ -229,13 +232,13 @@ runs and windows end and the controller gets the   liveness
 DFI back
 =================================================  ===========
 
-Each copy of the model in the table below takes the plan's rule in place of
-the specified one and fails the check named there. The specification states
+Each copy of the model in the table below takes an earlier form of a rule in
+place of the specified one and fails the check named there. The specification states
 each specified rule, and each trace is a directed case for the top-level
 tests.
 
 =================================================  ===========================
-Plan's rule in the copy                            Check that fails
+Earlier rule in the copy                           Check that fails
 =================================================  ===========================
 pull in PULL_IN refreshes whatever the grant debt  DRAM ahead by more than its
                                                    limit

@@ -85,8 +85,9 @@ four cycles of a code of that rank.
 2.2 Skew sets
 -------------
 
-The random skew sets keep every trained code the margin of the plan to its
-field ends, as listed in the table below.
+The random skew sets leave every trained code at least the drift excursion
+of the tracking targets (training interface specification, section 11) to
+its field ends, as listed in the table below.
 
 =====================  ========================================================
 Quantity               Range
