@@ -165,48 +165,52 @@ test. The random traffic test is listed again with seeds 2 and 3, and the
 same-ID and block reset tests with seed 2 (suffix ``_s2`` or ``_s3``). The
 register tests are listed in the table below.
 
-============================  ==================================================
-Test                          Stimulus and checks
-============================  ==================================================
-top_regs_reset_values         Every register with a defined reset value,
-                              reads of the write-only and undefined registers
-                              without PSLVERR, ``irq`` low
-top_regs_read_write_fields    All-ones, zero and random writes to every
-                              writable register, read back through its field
-                              mask, MODE 0 to 2 and every legal port weight.
-                              PSLVERR with no effect for writes to read-only
-                              registers, accesses outside the map, MODE 3 and
-                              weights of 0 or above 4
-top_regs_unmapped_fmap_set    PSLVERR for reads and writes of addresses in the
-                              failure map address set that hold no register
-top_regs_program_store        64 random instructions written and read back
-top_regs_map_check            In offline mode, START refused for each map rule
-                              (select below 6 or above 39, equal selects, rank
-                              or row select below 12) with ERROR 6, not busy
-                              and IRQ MAP_ERROR, then cleared by W1C. A legal
-                              map other than the reset map runs to done
-top_regs_irq_level            ``irq`` against ``IRQ_STATUS & IRQ_ENABLE`` for
-                              several enables, W1C with zeros and with other
-                              bits, DONE after an offline run
-top_regs_locked_while_busy    ABORT while idle has no effect. Every locked
-                              register and program word refuses a write while a
-                              PAUSE runs, unlocked ones take it, START is
-                              refused, and ABORT ends in aborted with DONE
-top_regs_start_srst_busy      Soft reset with a BIST read held at the
-                              controller gives idle and SRST_BUSY, START is
-                              refused, the late read is not counted as stray or
-                              read, and START works once SRST_BUSY clears
-top_regs_window_registers     Shadow window registers read back, stay inactive
-                              until WINDOW_COMMIT, and WINDOW_STATUS follows
-                              the commit of two windows and of none
-top_regs_start_map_refusals   START in online and diagnostic mode gets PSLVERR
-                              and has no effect, with the reset map and with an
-                              illegal one (no ERROR, no IRQ). MAP is writable
-                              with a window valid only in the shadow copy,
-                              refused with PSLVERR and unchanged while window
-                              0 is active and until its removal is committed,
-                              and writable again after that
-============================  ==================================================
+==============================  ==================================================
+Test                            Stimulus and checks
+==============================  ==================================================
+top_regs_reset_values           Every register with a defined reset value,
+                                reads of the write-only and undefined registers
+                                without PSLVERR, ``irq`` low
+top_regs_read_write_fields      All-ones, zero and random writes to every
+                                writable register, read back through its field
+                                mask, MODE 0 to 2 and every legal port weight.
+                                PSLVERR with no effect for writes to read-only
+                                registers, accesses outside the map, MODE 3 and
+                                weights of 0 or above 4
+top_regs_unmapped_fmap_set      PSLVERR for reads and writes of addresses in the
+                                failure map address set that hold no register
+top_regs_program_store          64 random instructions written and read back
+top_regs_map_check              In offline mode, START refused for each map rule
+                                (select below 6 or above 39, equal selects, rank
+                                or row select below 12) with ERROR 6, not busy
+                                and IRQ MAP_ERROR, then cleared by W1C. A legal
+                                map other than the reset map runs to done
+top_regs_irq_level              ``irq`` against ``IRQ_STATUS & IRQ_ENABLE`` for
+                                several enables, W1C with zeros and with other
+                                bits, DONE after an offline run
+top_regs_locked_while_busy      ABORT while idle has no effect. Every locked
+                                register and program word refuses a write while a
+                                PAUSE runs, unlocked ones take it, START is
+                                refused, and ABORT ends in aborted with DONE
+top_regs_start_srst_busy        Soft reset with a BIST read held at the
+                                controller gives idle and SRST_BUSY, START is
+                                refused, the late read is not counted as stray or
+                                read, and START works once SRST_BUSY clears
+top_regs_status_after_command   The STATUS read right after a START write shows
+                                BUSY, two accesses later STATE is waiting or
+                                running, and the first STATUS read after
+                                SOFT_RESET with a BIST read held shows SRST_BUSY
+top_regs_window_registers       Shadow window registers read back, stay inactive
+                                until WINDOW_COMMIT, and WINDOW_STATUS follows
+                                the commit of two windows and of none
+top_regs_start_map_refusals     START in online and diagnostic mode gets PSLVERR
+                                and has no effect, with the reset map and with an
+                                illegal one (no ERROR, no IRQ). MAP is writable
+                                with a window valid only in the shadow copy,
+                                refused with PSLVERR and unchanged while window
+                                0 is active and until its removal is committed,
+                                and writable again after that
+==============================  ==================================================
 
 The mission and reset tests are listed in the table below.
 
@@ -359,6 +363,21 @@ top_online_share_slow_reads     As the share cases, with no controller queue lim
 top_online_share_slow_writes    The same with a write-only element and mission
                                 reads only, because 64 open BIST writes at this
                                 latency cannot take 1/8 of a busy W channel
+top_online_share_pushback_1     Both ports writing INCR bursts of 1 to 256 beats
+                                at random port weights, the controller holding
+                                AWREADY, WREADY and BVALID low in 20% of cycles
+                                each. Window 0 over 64 rows, March C- over 32 rows
+                                walked bank group fastest, SHARE 32. Every
+                                4,096-cycle window from START, the first included,
+                                lies from 11.5% to 13.5%
+top_online_share_pushback_2     The same with another seed
+top_online_share_w_gaps         As the pushback cases with a controller that
+                                accepts every cycle and both initiators holding
+                                WVALID low for 200 to 400 cycles at a time. Only
+                                the lower bound of 11.5% is judged. The BIST must
+                                also take at least 10% of the cycles of every
+                                stretch of 100 cycles or more with no mission data
+                                beat and no mission W beat owed to the controller
 top_online_diag_full_rate       MODE diagnostic, SHARE 255, no mission traffic,
                                 streaming controller. A write-only and then a
                                 read-only element over 4,096 steps (two rows of
