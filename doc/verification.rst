@@ -477,7 +477,8 @@ The following are not covered by these tests or are open.
   bank come out column. The model classifies these sets the same way, and
   they are counted as misses.
 - The tests run on the team simulator and on Verilator. Line and branch
-  coverage of every test list together is reported by ``make coverage``.
+  coverage of the BIST's test lists together is reported by
+  ``make coverage``. The training block's lists are left out of it.
 - A STATUS read that follows a START write shows BUSY, but STATE can still
   show the previous state for two cycles, as the specification allows, so
   the tests wait for the interrupt status instead.
