@@ -10,8 +10,9 @@ wrappers and bound checkers in `rtl/lib` and `rtl/checkers`.
 * `ow_trn_top`, the DRAM PHY's training and drift-tracking logic between the
   controller's DFI and the PHY's DFI (section 2).
 
-Known weaknesses, failing tests and unmet checks of both blocks are listed in
-`doc/known_issues.rst`.
+Known weaknesses, failing tests and unmet checks are listed in the known
+issues, section 2 for the BIST and section 3 for the training block. The
+documents and their files are listed in section 4.
 
 ## 1. BIST block (ow_top)
 
@@ -20,8 +21,8 @@ controller. It tests the channel through the controller's AXI4 port, where
 each 576-bit beat is one BL8 burst, while two mission AXI4 ports for the
 traffic manager and the control CPU keep their path to the same controller.
 Software programs it over APB and receives one interrupt. The block runs on
-one 320 MHz clock. Its specification is `doc/interface.rst` and its register
-header `include/ow_regs.h`.
+one 320 MHz clock. Its specification is the Owerri-MBIST interface
+specification, and its register header is `include/ow_regs.h`.
 
 ### 1.1 Block diagram
 
@@ -121,7 +122,7 @@ fastest. Walked column fastest, its mixed elements keep the steps of one row
 in order and take 1.64% to 1.83% (top_online_share_column_walk), as listed in
 the known issues, as does the column-fastest read-then-write rate. The one
 missed fault set is explained there too. The proofs, their sizes and depths
-are listed in `formal/README.rst`.
+are listed in Owerri-MBIST formal proofs, sections 1 and 6.
 
 Layout runs unit by unit, because the design is about 300,000 cells. Each
 unit is synthesized as the top, with its interface ports flattened by the
@@ -139,7 +140,7 @@ settle, because the trees of the small units follow it, as the known issues
 also say. The gate-level March C- run covers two rows
 of two bursts, the smallest range in which the up and down walks both cross a
 column and a row boundary. The tools behind each target are described in
-`tools/README.rst`.
+Owerri-MBIST Tools, section 3.
 
 ## 2. PHY training block (ow_trn_top)
 
@@ -151,9 +152,9 @@ PHY-master handshake to train the PHY's delays and reference voltages, and
 then keeps the read and write timing centered while voltage and temperature
 drift. The PHY's delay lines, the DRAM and the controller are testbench
 models. The block runs on the DFI clock (300 MHz in the system) and is
-synthesized at the BIST's 320 MHz. Its specification is
-`doc/trn_interface.rst`, its design `doc/trn_architecture.rst`, and its
-register header `include/ow_trn_regs.h`.
+synthesized at the BIST's 320 MHz. Its specification is the Owerri PHY
+training interface specification, its design the Owerri PHY training
+architecture, and its register header `include/ow_trn_regs.h`.
 
 ### 2.1 Block diagram
 
@@ -258,7 +259,7 @@ below.
 | `test`     | every listed test of both blocks on the simulator, from a random start state |
 | `elab`     | synthesis design rule check of both blocks (latches, loops, drivers) |
 | `coverage` | the BIST's tests on Verilator, with line and branch coverage    |
-| `formal`   | the SymbiYosys proofs of the BIST in `formal/` (see `formal/README.rst`) |
+| `formal`   | the SymbiYosys proofs of the BIST in `formal/` |
 | `mutants`  | the deliberate test bugs of `dv/mutants/mutants.tsv` (BIST) and `dv/mutants/trn_mutants.tsv` (training block) |
 | `synth`    | synthesis of the BIST for ASAP7 at the slow corner              |
 | `synth-trn` | synthesis of the training block for ASAP7 at the slow corner   |
@@ -268,7 +269,27 @@ below.
 | `formal-online` | the wait-bound proof with windows and online BIST grants, outside CI |
 | `model`    | the Murphi protocol models of `model/`, outside CI              |
 
-Outputs are written below `build/`. The tools, their versions and the tool
-behind each target are described in `tools/README.rst`. `make pnr`,
+Outputs are written below `build/`. The tools and their versions are
+described in Owerri-MBIST Tools, section 1, and the tool behind each target
+in its section 3. Their commands and settings are kept in `tools/`. `make pnr`,
 `make gates`, `make synth`, `make synth-trn`, `make trn-full`,
 `make formal-online` and `make model` run outside CI.
+
+## 4. Documents
+
+The documents of both blocks and their files are listed below. The design
+notes of each unit are in `doc/design/`.
+
+| Title | File |
+|-------|------|
+| Owerri-MBIST interface specification | `doc/interface.rst` |
+| Owerri-MBIST architecture | `doc/architecture.rst` |
+| Owerri-MBIST top-level BIST testbench | `doc/verification.rst` |
+| Owerri-MBIST top-level mission and reset tests | `doc/verification_mission.rst` |
+| Owerri PHY training interface specification | `doc/trn_interface.rst` |
+| Owerri PHY training architecture | `doc/trn_architecture.rst` |
+| Owerri PHY training block verification | `doc/trn_verification.rst` |
+| Design review | `doc/design_review.rst` |
+| Known issues | `doc/known_issues.rst` |
+| Owerri-MBIST formal proofs | `formal/README.rst` |
+| Owerri-MBIST Tools | `tools/README.rst` |
