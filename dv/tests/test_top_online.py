@@ -849,7 +849,7 @@ async def firewall_random(dut):
 
 
 # -----------------------------------------------------------------------------
-# Review cases
+# Commits with an unchecked map or mid-burst
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def commit_with_unchecked_map(dut):

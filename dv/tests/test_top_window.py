@@ -953,7 +953,7 @@ async def block_reset_online(dut):
 
 
 # =============================================================================
-# Review cases: held commit, commits after fatal stop and soft reset
+# Held commit, commits after fatal stop and soft reset
 # =============================================================================
 @cocotb.test()
 async def held_commit_keeps_its_set(dut):
@@ -1092,7 +1092,7 @@ async def commit_after_soft_reset(dut):
 
 
 # =============================================================================
-# Review findings visible at the ports
+# Activation timing, element share and refusals
 # =============================================================================
 @cocotb.test()
 async def start_element_on_activation(dut):
