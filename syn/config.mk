@@ -71,13 +71,17 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
                                  M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
 endif
 
-# Hold repair of ow_addr
-# A second hold repair with a higher cap follows the clock tree in ow_addr.
-# The flow's own repair stops at its cap of about 1,600 buffers with hold
-# still failing, at WC on returns from the input ports straight into
-# registers and at BC inside the step buffer.
+# Hold repair of ow_addr and ow_issue
+# A second hold repair with a higher cap follows the clock tree. The flow's
+# own repair stops at its cap with hold still failing: in ow_addr (about
+# 1,600 buffers) at WC on returns from the input ports straight into
+# registers and at BC inside the step buffer, in ow_issue (about 20,700) on
+# inputs into registers that sit up to 260 ps down its clock tree.
 ifeq ($(UNIT),ow_addr)
 export CORE_UTILIZATION    = 20
+export POST_CTS_TCL        = $(PROJECT)/syn/hold_repair.tcl
+endif
+ifeq ($(UNIT),ow_issue)
 export POST_CTS_TCL        = $(PROJECT)/syn/hold_repair.tcl
 endif
 
