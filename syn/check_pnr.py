@@ -58,11 +58,19 @@ def total_negative(body, title):
     return sum(value for value in slacks if value < 0), len(slacks)
 
 
-# Start, end and logic depth of the worst path
+# Start, end and logic depth of the worst path over the clock groups
 def worst_path(body):
-    start = re.search(r"^Startpoint: (\S+)", body, re.MULTILINE)
-    end = re.search(r"^Endpoint: (\S+)", body, re.MULTILINE)
-    arrival = body.split("data arrival time")[0]
+    paths = []
+    for block in re.split(r"^(?=Startpoint: )", body, flags=re.MULTILINE)[1:]:
+        slack = re.search(rf"^\s*({NUMBER})\s+slack \((?:VIOLATED|MET)\)", block, re.MULTILINE)
+        if slack:
+            paths.append((float(slack.group(1)), block))
+    if not paths:
+        return ("?", "?", 0)
+    block = min(paths, key=lambda path: path[0])[1]
+    start = re.search(r"^Startpoint: (\S+)", block, re.MULTILINE)
+    end = re.search(r"^Endpoint: (\S+)", block, re.MULTILINE)
+    arrival = block.split("data arrival time")[0]
     gates = {
         instance
         for instance, pin in re.findall(r"\s(\S+)/(\w+) \(\w+_ASAP7_75t_\w+\)", arrival)
