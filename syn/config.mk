@@ -45,9 +45,9 @@ export PLACE_DENSITY       = 0.60
 
 # Timing repair
 # Hold is repaired to 10 ps beyond the constraint, because the routed wires
-# differ a little from the estimate of the repair. ow_issue takes 20 ps,
-# because with 10 ps a few paths between its registers ended 1.3 ps short
-# of hold at the fast corner once routed.
+# differ a little from the estimate of the repair. ow_issue and ow_addr take
+# 20 ps, because with 10 ps a few of their paths ended up to 3.7 ps short of
+# hold at the fast corner once routed.
 export HOLD_SLACK_MARGIN   = 10
 
 # Die size
@@ -79,6 +79,7 @@ endif
 # inputs into registers that sit up to 260 ps down its clock tree.
 ifeq ($(UNIT),ow_addr)
 export CORE_UTILIZATION    = 20
+export HOLD_SLACK_MARGIN   = 20
 export POST_CTS_TCL        = $(PROJECT)/syn/hold_repair.tcl
 endif
 ifeq ($(UNIT),ow_issue)
