@@ -30,6 +30,7 @@ WAIT_BOUND = 12
 ERR_STRAY = 7
 ERR_OUTSIDE = 8
 FRAGMENT_BEATS = 2
+DISPOSE_DEPTH = 4
 BEAT_BYTES = 64
 
 # Reset map of the interface specification, section 5.2
@@ -1396,6 +1397,132 @@ async def share_local_waiting(dut):
         env.fail(f"{reads} BIST reads granted while the refused reads waited")
     await env.drain()
     env.finish("share_local_waiting")
+
+
+def holds_back_granted_w(master):
+    """WVALID low while a fragment that may be granted lacks W beats.
+
+    A fragment joins arbitration only with its first beat in the port, so with
+    the next beat at a fragment start no granted fragment waits for W."""
+    return master.w_current is None and bool(master.w_bursts) \
+        and master.w_beat % FRAGMENT_BEATS != 0
+
+
+async def watch_stage_refill(env, cycles, label, before_step, focus):
+    """Cycles in which a CPU write head is kept out only by a full controller AW
+    stage that the controller side holds (section 10.6). In such a cycle with no
+    data beat the bucket must not gain. Only the cycles in which focus() holds
+    are counted."""
+    dut = env.dut
+    cpu = PORTS.index("cpu_axi")
+    stage = 0
+    held_cycles = 0
+    gains = []
+    pending = None
+    for _ in range(cycles):
+        before_step()
+        withheld = any(holds_back_granted_w(m) for m in env.masters)
+        counted = focus()
+        responses_taken = all(m.r_ready and m.b_ready for m in env.masters)
+        await env.step()
+        level = value(dut.probe_bucket_level)
+        if pending is not None:
+            if level > pending:
+                gains.append((env.cycle - 1, pending, level))
+            pending = None
+
+        # Values of the cycle that just ended
+        full = stage == 2
+        aw_taken = value(dut.ddr_axi_awvalid) and value(dut.ddr_axi_awready)
+        stage += bin(value(dut.probe_aw_forward)).count("1") - int(aw_taken)
+        w_beat = value(dut.ddr_axi_wvalid) and value(dut.ddr_axi_wready)
+        r_beat = value(dut.ddr_axi_rvalid) and value(dut.ddr_axi_rready)
+        ctrl_w_held = value(dut.ddr_axi_wvalid) and not value(dut.ddr_axi_wready)
+        head_waits = (value(dut.probe_aw_waiting) >> cpu) & 1 \
+            and value(dut.probe_worder_room) \
+            and (value(dut.u_dut.dispose_count) >> (3 * cpu)) % 8 < DISPOSE_DEPTH
+        if counted and head_waits and full and not ctrl_w_held and not withheld \
+                and responses_taken and not w_beat and not r_beat:
+            held_cycles += 1
+            pending = level
+    env.dut._log.info("%s: %d idle cycles with the refill held by the CPU write head, "
+                      "%d of them gained a token", label, held_cycles, len(gains))
+    for cycle, before, after in gains[:8]:
+        env.dut._log.info("%s: cycle %d level 0x%03x to 0x%03x", label, cycle, before, after)
+    if held_cycles < 10:
+        env.fail(f"{label}: only {held_cycles} cycles with the refill held")
+    if gains:
+        env.fail(f"{label}: bucket gained in {len(gains)} idle cycles with the refill held")
+
+
+def stage_refill_setup(env, seed):
+    """CPU writes of one beat behind a controller that takes AW in a quarter of
+    the cycles, BIST reads at full rate."""
+    env.ctrl.latency = (10, 20)
+    env.ctrl.ready_rate.update({"aw": 0.25})
+    rng = random.Random(seed)
+    cpu = env.masters[1]
+
+    def generator(kind):
+        if kind == "read" or cpu.outstanding >= 16:
+            return None
+        return burst(rng.randrange(16), address(0, env.unique_row()), 0)
+    cpu.generator = generator
+    env.bist.target = (1, 0, 1000)
+    env.bist.read_only = True
+    env.bist.rate = 1.0
+
+
+@cocotb.test()
+async def share_worder_sent(dut):
+    """W beats due next that are already in the port are not held back by TM."""
+    env = Env(dut, seed=71)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    stage_refill_setup(env, 5)
+    tm = env.masters[0]
+
+    # A two-beat TM write every 40 cycles, its W sent at once
+    def plan():
+        if env.cycle % 40 == 0 and not tm.busy():
+            tm.writes_planned.append(burst(1, address(0, env.unique_row()), 1))
+    # TM owes no W beat
+    await watch_stage_refill(env, 1000, "share_worder_sent", plan, lambda: not tm.w_bursts)
+    await env.drain()
+    env.finish("share_worder_sent")
+
+
+@cocotb.test()
+async def share_worder_newer_head(dut):
+    """A newer TM write head without its beat does not hold back the W beats due next."""
+    env = Env(dut, seed=72)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    stage_refill_setup(env, 6)
+    tm = env.masters[0]
+    episode = {}
+
+    # A two-beat write with its W, then a write whose W waits 40 cycles
+    def plan():
+        if env.cycle % 60 == 0 and not tm.busy():
+            second = burst(2, address(0, env.unique_row()), 0)
+            tm.writes_planned += [burst(1, address(0, env.unique_row()), 1), second]
+            episode.update(second=second, start=env.cycle)
+
+    # The rate is set as the beat is chosen, once the first write has all its beats
+    drive = tm.drive
+
+    def held_drive():
+        late = tm.w_bursts and tm.w_bursts[0] is episode.get("second")
+        tm.w_rate = 0.0 if late and env.cycle - episode["start"] < 40 else 1.0
+        drive()
+    tm.drive = held_drive
+    # TM holds back W of the newer write only
+    def newer_waits():
+        return tm.w_current is None and bool(tm.w_bursts) and tm.w_bursts[0] is episode.get("second")
+    await watch_stage_refill(env, 1000, "share_worder_newer_head", plan, newer_waits)
+    tm.drive = drive
+    tm.w_rate = 1.0
+    await env.drain()
+    env.finish("share_worder_newer_head")
 
 
 @cocotb.test()
