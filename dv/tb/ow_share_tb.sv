@@ -5,7 +5,12 @@
 module ow_share_tb
   import ow_pkg::*;
 #(
-    parameter int unsigned WINDOWS_FLAT = WINDOWS * $bits(window_t)
+    parameter int unsigned WINDOWS_FLAT = WINDOWS * $bits(window_t),
+    parameter int unsigned MAP_FLAT     = $bits(map_t),
+    parameter int unsigned LANES        = 6,
+    parameter int unsigned LANE_ADDR_W  = LANES * AXI_ADDR_W,
+    parameter int unsigned LANE_RANK_W  = LANES * RANK_W,
+    parameter int unsigned LANE_ROW_W   = LANES * ROW_W
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -14,6 +19,8 @@ module ow_share_tb
     input  logic [    WEIGHT_W-1:0] cfg_weight_cpu,
     input  logic [     SHARE_W-1:0] cfg_share,
     input  logic                    windows_driven,
+    input  logic                    map_driven,
+    input  logic [    MAP_FLAT-1:0] cfg_map,
     input  logic [WINDOWS_FLAT-1:0] cfg_windows,
     input  logic                    cfg_window_commit,
     input  logic [     WINDOWS-1:0] cfg_window_changed,
@@ -184,7 +191,10 @@ module ow_share_tb
     output logic                    probe_worder_room,
     output logic [            11:0] probe_bucket_level,
     output logic [             1:0] probe_ar_forward,
-    output logic [             1:0] probe_aw_forward
+    output logic [             1:0] probe_aw_forward,
+    output logic [ LANE_ADDR_W-1:0] probe_lane_addr,
+    output logic [ LANE_RANK_W-1:0] probe_lane_rank,
+    output logic [  LANE_ROW_W-1:0] probe_lane_row
 );
 
   // ==========================================================================
@@ -261,7 +271,7 @@ module ow_share_tb
   assign cfg.bg_word          = '0;
   assign cfg.geometry         = '0;
   assign cfg.ranges           = '0;
-  assign cfg.map              = TB_MAP;
+  assign cfg.map              = (map_driven === 1'b1) ? map_t'(cfg_map) : TB_MAP;
   assign cfg.diag_index       = '0;
   assign cfg.weight_tm        = cfg_weight_tm;
   assign cfg.weight_cpu       = cfg_weight_cpu;
@@ -503,5 +513,12 @@ module ow_share_tb
   assign probe_bucket_level = u_dut.bucket_level;
   assign probe_ar_forward = u_dut.ar_forward_grant;
   assign probe_aw_forward = u_dut.aw_forward_grant;
+
+  // Firewall decode lanes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_probe
+    assign probe_lane_addr[lane*AXI_ADDR_W+:AXI_ADDR_W] = u_dut.fwdec.addr[lane];
+    assign probe_lane_rank[lane*RANK_W+:RANK_W]         = u_dut.fwdec.rank[lane];
+    assign probe_lane_row[lane*ROW_W+:ROW_W]            = u_dut.fwdec.row[lane];
+  end
 
 endmodule

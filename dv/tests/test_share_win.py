@@ -7,6 +7,8 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
+from test_addr import decode as map_decode
+from test_addr import pack_map, random_map
 
 OKAY = 0
 SLVERR = 2
@@ -32,6 +34,10 @@ ERR_OUTSIDE = 8
 FRAGMENT_BEATS = 2
 DISPOSE_DEPTH = 4
 BEAT_BYTES = 64
+AXI_W = 40
+LANES = 6
+PHYS_ROW_LSB = 7
+PHYS_RANK_LSB = 28
 
 # Reset map of the interface specification, section 5.2
 AXI_COL = 6
@@ -895,6 +901,50 @@ async def firewall_order(dut):
                   "%d violation events", len(refused), len(forwarded), expected,
                   len(env.violation_addrs))
     env.finish("firewall_order")
+
+
+@cocotb.test()
+async def firewall_random_maps(dut):
+    """The firewall lanes decode rank and row through random valid address maps."""
+    env = Env(dut, seed=73)
+    await env.start(windows=[None] * WINDOWS)
+    rng = random.Random(env.seed + 5)
+
+    def generator(kind):
+        return burst(rng.randrange(16), rng.getrandbits(AXI_W) & ~(BEAT_BYTES - 1), 0)
+    for master in env.masters:
+        master.generator = generator
+    checked = 0
+    addresses = set()
+    for trial in range(8):
+        selects = random_map(rng)
+        dut.map_driven.value = 1
+        dut.cfg_map.value = pack_map(selects)
+        await env.step()
+        for _ in range(100):
+            # BIST lanes decode the port address whatever its valid
+            dut.bist_ar_addr.value = rng.getrandbits(AXI_W)
+            dut.bist_aw_addr.value = rng.getrandbits(AXI_W)
+            await env.step()
+            lane_addr = value(dut.probe_lane_addr)
+            lane_rank = value(dut.probe_lane_rank)
+            lane_row = value(dut.probe_lane_row)
+            for lane in range(LANES):
+                addr = (lane_addr >> (AXI_W * lane)) & ((1 << AXI_W) - 1)
+                phys = map_decode(selects, addr)
+                rank = (lane_rank >> (2 * lane)) & 3
+                row = (lane_row >> (17 * lane)) & 0x1FFFF
+                expected = ((phys >> PHYS_RANK_LSB) & 3, (phys >> PHYS_ROW_LSB) & 0x1FFFF)
+                if (rank, row) != expected:
+                    env.fail(f"map {trial} lane {lane} 0x{addr:x}: rank {rank} row 0x{row:x}, "
+                             f"expected rank {expected[0]} row 0x{expected[1]:x}")
+                checked += 1
+                addresses.add((lane, addr))
+    dut._log.info("firewall_random_maps: %d lane decodes checked, %d distinct lane addresses",
+                  checked, len(addresses))
+    await env.drain()
+    dut.map_driven.value = 0
+    env.finish("firewall_random_maps")
 
 
 @cocotb.test()
