@@ -45,6 +45,7 @@ module ow_share
   logic         [PORTS-1:0]                      aw_grant;
   dispose_t     [PORTS-1:0]                      aw_dispose;
   logic         [PORTS-1:0]                      w_withheld;
+  logic         [PORTS-1:0]                      w_due_withheld;
   logic         [PORTS-1:0]                      w_valid;
   logic         [PORTS-1:0]                      w_ready;
   mission_w_t   [PORTS-1:0]                      w_beat;
@@ -56,63 +57,68 @@ module ow_share
   logic         [PORTS-1:0]                      b_valid;
   logic         [PORTS-1:0]                      b_ready;
   mission_b_t   [PORTS-1:0]                      b_beat;
+  logic         [PORTS-1:0]                      w_taken;
   logic         [PORTS-1:0][       CREDIT_W-1:0] w_credit;
   logic         [PORTS-1:0][DISPOSE_COUNT_W-1:0] dispose_count;
 
   ow_share_port u_port_tm (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .axi          (tm),
-      .ar_valid     (ar_valid[PORT_TM]),
-      .ar_head      (ar_head[PORT_TM]),
-      .ar_grant     (ar_grant[PORT_TM]),
-      .aw_present   (aw_present[PORT_TM]),
-      .aw_valid     (aw_valid[PORT_TM]),
-      .aw_head      (aw_head[PORT_TM]),
-      .aw_grant     (aw_grant[PORT_TM]),
-      .aw_dispose   (aw_dispose[PORT_TM]),
-      .w_withheld   (w_withheld[PORT_TM]),
-      .w_valid      (w_valid[PORT_TM]),
-      .w_ready      (w_ready[PORT_TM]),
-      .w_beat       (w_beat[PORT_TM]),
-      .local_w_done (local_w_done[PORT_TM]),
-      .local_w_slot (local_w_slot[PORT_TM]),
-      .r_valid      (r_valid[PORT_TM]),
-      .r_ready      (r_ready[PORT_TM]),
-      .r_beat       (r_beat[PORT_TM]),
-      .b_valid      (b_valid[PORT_TM]),
-      .b_ready      (b_ready[PORT_TM]),
-      .b_beat       (b_beat[PORT_TM]),
-      .w_credit     (w_credit[PORT_TM]),
-      .dispose_count(dispose_count[PORT_TM])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .axi           (tm),
+      .ar_valid      (ar_valid[PORT_TM]),
+      .ar_head       (ar_head[PORT_TM]),
+      .ar_grant      (ar_grant[PORT_TM]),
+      .aw_present    (aw_present[PORT_TM]),
+      .aw_valid      (aw_valid[PORT_TM]),
+      .aw_head       (aw_head[PORT_TM]),
+      .aw_grant      (aw_grant[PORT_TM]),
+      .aw_dispose    (aw_dispose[PORT_TM]),
+      .w_withheld    (w_withheld[PORT_TM]),
+      .w_due_withheld(w_due_withheld[PORT_TM]),
+      .w_valid       (w_valid[PORT_TM]),
+      .w_ready       (w_ready[PORT_TM]),
+      .w_beat        (w_beat[PORT_TM]),
+      .local_w_done  (local_w_done[PORT_TM]),
+      .local_w_slot  (local_w_slot[PORT_TM]),
+      .r_valid       (r_valid[PORT_TM]),
+      .r_ready       (r_ready[PORT_TM]),
+      .r_beat        (r_beat[PORT_TM]),
+      .b_valid       (b_valid[PORT_TM]),
+      .b_ready       (b_ready[PORT_TM]),
+      .b_beat        (b_beat[PORT_TM]),
+      .w_taken       (w_taken[PORT_TM]),
+      .w_credit      (w_credit[PORT_TM]),
+      .dispose_count (dispose_count[PORT_TM])
   );
 
   ow_share_port u_port_cpu (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .axi          (cpu),
-      .ar_valid     (ar_valid[PORT_CPU]),
-      .ar_head      (ar_head[PORT_CPU]),
-      .ar_grant     (ar_grant[PORT_CPU]),
-      .aw_present   (aw_present[PORT_CPU]),
-      .aw_valid     (aw_valid[PORT_CPU]),
-      .aw_head      (aw_head[PORT_CPU]),
-      .aw_grant     (aw_grant[PORT_CPU]),
-      .aw_dispose   (aw_dispose[PORT_CPU]),
-      .w_withheld   (w_withheld[PORT_CPU]),
-      .w_valid      (w_valid[PORT_CPU]),
-      .w_ready      (w_ready[PORT_CPU]),
-      .w_beat       (w_beat[PORT_CPU]),
-      .local_w_done (local_w_done[PORT_CPU]),
-      .local_w_slot (local_w_slot[PORT_CPU]),
-      .r_valid      (r_valid[PORT_CPU]),
-      .r_ready      (r_ready[PORT_CPU]),
-      .r_beat       (r_beat[PORT_CPU]),
-      .b_valid      (b_valid[PORT_CPU]),
-      .b_ready      (b_ready[PORT_CPU]),
-      .b_beat       (b_beat[PORT_CPU]),
-      .w_credit     (w_credit[PORT_CPU]),
-      .dispose_count(dispose_count[PORT_CPU])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .axi           (cpu),
+      .ar_valid      (ar_valid[PORT_CPU]),
+      .ar_head       (ar_head[PORT_CPU]),
+      .ar_grant      (ar_grant[PORT_CPU]),
+      .aw_present    (aw_present[PORT_CPU]),
+      .aw_valid      (aw_valid[PORT_CPU]),
+      .aw_head       (aw_head[PORT_CPU]),
+      .aw_grant      (aw_grant[PORT_CPU]),
+      .aw_dispose    (aw_dispose[PORT_CPU]),
+      .w_withheld    (w_withheld[PORT_CPU]),
+      .w_due_withheld(w_due_withheld[PORT_CPU]),
+      .w_valid       (w_valid[PORT_CPU]),
+      .w_ready       (w_ready[PORT_CPU]),
+      .w_beat        (w_beat[PORT_CPU]),
+      .local_w_done  (local_w_done[PORT_CPU]),
+      .local_w_slot  (local_w_slot[PORT_CPU]),
+      .r_valid       (r_valid[PORT_CPU]),
+      .r_ready       (r_ready[PORT_CPU]),
+      .r_beat        (r_beat[PORT_CPU]),
+      .b_valid       (b_valid[PORT_CPU]),
+      .b_ready       (b_ready[PORT_CPU]),
+      .b_beat        (b_beat[PORT_CPU]),
+      .w_taken       (w_taken[PORT_CPU]),
+      .w_credit      (w_credit[PORT_CPU]),
+      .dispose_count (dispose_count[PORT_CPU])
   );
 
   // ==========================================================================
@@ -422,8 +428,8 @@ module ow_share
 
   // W beats owed next by an initiator that holds them back
   assign worder_withheld = worder_head_valid
-      && (((worder_head_tag == SRC_TM) && w_withheld[PORT_TM])
-      || ((worder_head_tag == SRC_CPU) && w_withheld[PORT_CPU]));
+      && (((worder_head_tag == SRC_TM) && w_due_withheld[PORT_TM])
+      || ((worder_head_tag == SRC_CPU) && w_due_withheld[PORT_CPU]));
 
   assign ddr.wvalid = ddr_w_valid && rst_n;
   assign ddr.wdata  = ddr_w.data;

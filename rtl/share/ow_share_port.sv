@@ -22,6 +22,7 @@ module ow_share_port
 
     // Initiator holds back W that the port waits for
     output logic w_withheld,
+    output logic w_due_withheld,
 
     // Forwarded W beats
     output logic       w_valid,
@@ -41,6 +42,7 @@ module ow_share_port
     input  mission_b_t b_beat,
 
     // Checker view
+    output logic                       w_taken,
     output logic [       CREDIT_W-1:0] w_credit,
     output logic [DISPOSE_COUNT_W-1:0] dispose_count
 );
@@ -295,6 +297,10 @@ module ow_share_port
 
   assign aw_valid = aw_present && balance_positive && dispose_room;
 
+  // Oldest granted fragment without a beat in the port and none offered
+  assign w_due_withheld = axi.wready && !axi.wvalid && dispose_valid
+      && !w_buffer_valid && !w_stage_valid;
+
   assign w_valid  = w_stage_valid && dispose_valid && !dispose_head.dispose.local_answer;
   assign w_beat   = '{data: w_stage.data, strb: w_stage.strb, last: w_fragment_last};
 
@@ -318,6 +324,7 @@ module ow_share_port
     end
   end
 
+  assign w_taken      = w_stage_take;
   assign dispose_pop  = w_stage_take && w_fragment_last;
   assign local_w_done = dispose_pop && dispose_head.dispose.local_answer;
   assign local_w_slot = dispose_head.dispose.slot;
