@@ -82,6 +82,8 @@ module ow_share_chk
     input logic             worder_room,
 
     // Queues and counts
+    input logic [         PORTS-1:0][                7:0] aw_len,
+    input logic [         PORTS-1:0]                      w_taken,
     input logic [         PORTS-1:0][       CREDIT_W-1:0] w_credit,
     input logic [         PORTS-1:0][DISPOSE_COUNT_W-1:0] dispose_count,
     input logic [WORDER_COUNT_W-1:0]                      worder_count,
@@ -436,9 +438,33 @@ module ow_share_chk
   assign bucket_spend = (BUCKET_W + 1)'(bist_ar_grant) * (BUCKET_W + 1)'(BUCKET_ONE)
       + (BUCKET_W + 1)'(bist_aw_grant) * (BUCKET_W + 1)'(BUCKET_ONE);
 
+  // W beats per port: taken from the initiator, claimed by AW grants, and
+  // passed on from the port's W registers
+  localparam int unsigned W_COUNT_W = 16;
+
+  logic [PORTS-1:0][W_COUNT_W-1:0] w_entered;
+  logic [PORTS-1:0][W_COUNT_W-1:0] w_claimed;
+  logic [PORTS-1:0][W_COUNT_W-1:0] w_left;
+  logic [PORTS-1:0][W_COUNT_W-1:0] w_balance;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (!rst_n) begin
+        w_entered[p] <= '0;
+        w_claimed[p] <= '0;
+        w_left[p]    <= '0;
+      end else begin
+        w_entered[p] <= w_entered[p] + W_COUNT_W'(port_wvalid[p] && port_wready[p]);
+        w_claimed[p] <= w_claimed[p] + (aw_grant[p] ? (W_COUNT_W'(aw_len[p]) + 1'b1) : '0);
+        w_left[p]    <= w_left[p] + W_COUNT_W'(w_taken[p]);
+      end
+    end
+  end
+
   // Heads that hold back the idle refill, from the port signals
   logic             controller_w_held;
   logic [PORTS-1:0] initiator_w_held;
+  logic [PORTS-1:0] due_w_held;
   logic             next_w_withheld;
   logic [PORTS-1:0] r_untaken;
   logic [PORTS-1:0] b_untaken;
@@ -448,12 +474,19 @@ module ow_share_chk
   assign controller_w_held = ddr_wvalid && !ddr_wready;
 
   always_comb begin
+    // A head lacks its first beat while no beat waits unclaimed. The W beats
+    // due next are held back only while the port's oldest granted fragment
+    // has none of its beats in the port.
     for (int p = 0; p < PORTS; p++) begin
-      initiator_w_held[p] = port_wready[p] && !port_wvalid[p] && (w_credit[p] == '0);
+      w_balance[p] = w_entered[p] - w_claimed[p];
+      initiator_w_held[p] = port_wready[p] && !port_wvalid[p]
+          && (w_balance[p][W_COUNT_W-1] || (w_balance[p] == '0));
+      due_w_held[p] = port_wready[p] && !port_wvalid[p]
+          && (w_entered[p] == w_left[p]) && (w_left[p] != w_claimed[p]);
     end
     next_w_withheld = worder_head_valid
-        && (((worder_head_tag == SRC_TM) && initiator_w_held[PORT_TM])
-        || ((worder_head_tag == SRC_CPU) && initiator_w_held[PORT_CPU]));
+        && (((worder_head_tag == SRC_TM) && due_w_held[PORT_TM])
+        || ((worder_head_tag == SRC_CPU) && due_w_held[PORT_CPU]));
 
     for (int p = 0; p < PORTS; p++) begin
       r_untaken[p] = (port_rvalid[p] && !port_rready[p]) || r_ctrl_untaken;

@@ -66,6 +66,8 @@ bind ow_share ow_share_chk u_share_chk (
     .ar_local_grant        (ar_local_grant),
     .aw_local_grant        (aw_local_grant),
     .worder_room           (worder_room),
+    .aw_len                ({aw_head[PORT_CPU].len, aw_head[PORT_TM].len}),
+    .w_taken               (w_taken),
     .w_credit              (w_credit),
     .dispose_count         (dispose_count),
     .worder_count          (worder_count),
