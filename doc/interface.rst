@@ -937,24 +937,27 @@ local responder full          as for the ID limit, while the responder sends
 ============================  ================================================
 
 The controller holds back a W beat when WVALID is high and WREADY low at the
-controller port. The initiator holds back W when WREADY is high and WVALID
-low at its port while a granted fragment of that port lacks W beats or its
-head has no W beat (W beat balance not positive). It leaves a response
-untaken when RVALID is high and RREADY low, or BVALID high and BREADY low,
-at its port. An untaken response stops the controller's R or B channel when
-the controller's response next in line goes to a port that holds such a
-beat. The R channel counts for AR heads and the B channel for AW heads. The
-W beats due next are those of the oldest granted write whose W beats have
-not all been sent to the controller. A full local responder that sends none
-of its answers is waiting for controller responses of their IDs, or for W
-beats that the initiator holds back. Controller backpressure therefore never
-refills the bucket. An initiator that holds back W or leaves its responses
-untaken cannot starve the BIST through the fragments of its own port or
-through a full controller stage. A write head of the other port at its ID
-limit, or refused behind a full local responder, whose W beats wait in the
-write-order queue behind a fragment of that initiator, still holds back the
-refill. That initiator can then keep idle tokens from the BIST until it sends
-W (Known issues, section 2).
+controller port. For a write head, the initiator holds back W when WREADY is
+high and WVALID low at its port while the head has no W beat at the port. It
+leaves a response untaken when RVALID is high and RREADY low, or BVALID high
+and BREADY low, at its port. An untaken response stops the controller's R or
+B channel when the controller's response next in line goes to a port that
+holds such a beat. The R channel counts for AR heads and the B channel for AW
+heads. The W beats due next are those of the oldest granted write whose W
+beats have not all been sent to the controller. When they belong to a mission
+port, their initiator holds them back while WREADY is high and WVALID low at
+that port, a granted fragment of the port lacks W beats and no W beat waits
+in the port. Beats that wait in the port and a newer head without its beat do
+not count. A full local responder that sends none of its answers is waiting
+for controller responses of their IDs, or for W beats that the initiator
+holds back. Controller backpressure therefore never refills the bucket. An
+initiator that holds back W or leaves its responses untaken cannot starve the
+BIST through the fragments of its own port or through a full controller
+stage. A write head of the other port at its ID limit, or refused behind a
+full local responder, whose W beats wait in the write-order queue behind a
+fragment of that initiator, still holds back the refill. That initiator can
+then keep idle tokens from the BIST until it sends W (Known issues, section
+2).
 
 A BIST grant needs a whole token. The BIST can be granted on one channel in
 consecutive cycles while tokens last, so with no mission traffic and SHARE
