@@ -501,15 +501,19 @@ local responder full        ``r_local_room``,      as the ID limit, and the
 
 ``w_held`` is ``ddr.wvalid`` and not ``ddr.wready``. ``w_withheld`` comes
 from the port and is its ``wready`` high and ``wvalid`` low with no unclaimed
-W beat in the port (W beat balance not positive), so some write of the port
-waits for W that the initiator does not send. ``untaken`` is RVALID and not
-RREADY at the port for an AR head, BVALID and not BREADY for an AW head.
-``ctrl_untaken`` (``r_ctrl_untaken`` for AR heads, ``b_ctrl_untaken`` for
-AW heads) comes from ow_share_resp and is set when the head of the
+W beat in the port (W beat balance not positive). It is used only with a
+present AW head, which then has no W beat of its own. ``untaken`` is RVALID
+and not RREADY at the port for an AR head, BVALID and not BREADY for an AW
+head. ``ctrl_untaken`` (``r_ctrl_untaken`` for AR heads, ``b_ctrl_untaken``
+for AW heads) comes from ow_share_resp and is set when the head of the
 controller response stage is routed to a port whose output holds an
 untaken beat, so it covers both ports. ``worder_withheld`` is set when the
 head of the write-order queue is a mission fragment whose port has
-``w_withheld``. The stage rooms are the registered ``in_ready`` of the
+``w_due_withheld``. The port sets ``w_due_withheld`` with ``wready`` high
+and ``wvalid`` low while its disposition queue is not empty and both W
+registers are empty, so the oldest granted fragment of the port lacks its
+next beat. Beats already in the port, or a newer head without its beat, do
+not set it. The stage rooms are the registered ``in_ready`` of the
 controller stages in ow_share_req.
 ``waiting`` of a local responder is its slots full and no answer active,
 so every slot waits for earlier responses of its ID or for the W beats of a
@@ -533,8 +537,11 @@ The port's ``wvalid``, ``rready`` and ``bready`` and the controller's
 ``wready`` reach the refill select through a few gates, alongside the path
 of ``wready`` through the W beat gain. ``ctrl_untaken`` adds the route
 decode of the registered response head, and ``worder_withheld`` a 2-way
-select by the registered queue head. The other terms come from flops or
-from a compare of the registered W beat balance.
+select by the registered queue head. ``w_due_withheld`` is an AND of
+``wready``, ``wvalid`` and three flops (disposition queue valid and the two W
+register valids), which is shallower than the balance compare it replaced in
+that term. The other terms come from flops or from a compare of the
+registered W beat balance.
 
 A BIST grant needs a whole token, which the grant logic reads as a non-zero
 integer part of the registered level. When the level is below two tokens and
@@ -684,6 +691,9 @@ Test                            Case
                                 ports inside and outside it, DECERR with zero data
                                 in per-ID order, VIOL_COUNT per refused fragment,
                                 every violation address a refused fragment
+``firewall_random_maps``        eight random valid address maps, no window, rank
+                                and row of all six decode lanes against the
+                                testbench's own decode in every cycle
 ``commit_mid_write``            a 64-beat write with slow W beats, window committed
                                 over its row after three fragments, later
                                 fragments refused, their W beats dropped, DECERR
@@ -736,6 +746,15 @@ Test                            Case
 ``share_local_waiting``         refused reads behind a read of their ID with 900
                                 cycles of latency, at most eight BIST reads
                                 granted while they wait
+``share_worder_sent``           1-beat CPU writes behind an AW stage that the
+                                controller takes in a quarter of the cycles, a
+                                2-beat TM write with both W beats every 40
+                                cycles, no whole-token gain in an idle cycle in
+                                which the CPU head holds back the refill and TM
+                                owes no W beat
+``share_worder_newer_head``     as ``share_worder_sent``, with a 1-beat TM write
+                                after each 2-beat one whose W waits 40 cycles,
+                                checked while only that newer write lacks W
 ``bucket_wait_bound``           BIST saturating at share 255 and 32, three weight
                                 pairs, longest grant wait
 ``window_moves``                twelve commits that move, shrink, remove and add
