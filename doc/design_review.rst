@@ -20,7 +20,8 @@ was written, in part by the window model. Cases 37 to 42 come from a review
 of the plan for BIST grants in consecutive cycles and per-window hold
 release, before its RTL, and from the window model with two windows. Cases
 43 to 46 come from a review of the window release at a PAUSE and of the idle
-refill rule of the BIST share.
+refill rule of the BIST share. Case 47 comes from a code review of the idle
+refill rule in the RTL.
 
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 No.   Failing case                                                Severity     Fix                                                         Covered by
@@ -163,6 +164,12 @@ No.   Failing case                                                Severity     F
       while any write of its port waits for W, so a head at its                balance that is not positive, as the RTL does.
       ID limit with its first beat in the port did not hold back
       the refill there, unlike the RTL.
+47    A write at the head of the write order with every W beat    medium       The W beats due next count as held back only while the      share_win_share_worder_sent,
+      already in its port, or with only a newer head of its port               port's oldest granted fragment has no beat in the port and  share_win_share_worder_newer_head
+      lacking its beat, counted as held back by its initiator,                 the initiator keeps WVALID low with WREADY high. The
+      because the port's W beat balance was not positive. A full               checker derives the term from its own W beat counts.
+      AW stage then stopped holding back the refill, and
+      controller backpressure alone gave whole tokens.
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 
 2 Training block findings
