@@ -1,5 +1,5 @@
 # ============================================================================
-# test_trn_overrides.py : write DQ overrides and late run codes
+# test_trn_overrides.py : overrides and late run codes around tracking windows
 # ============================================================================
 
 import cocotb
@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 
 from trn_checks import check, report
 from trn_env import CTRL_TRACK_EN, IRQ_DRIFT, STATE_DONE, STEP_WR_EYE, TrnEnv, sweep_value
-from trn_phy import BYTES, CODE_WR_DQ, MR_MISSION, SkewSet
+from trn_phy import BYTES, CODE_RD_DQS, CODE_WR_DQ, MR_MISSION, SkewSet
 
 INTERVAL     = 400
 SLOW_INTERVAL = 1000
@@ -332,4 +332,39 @@ async def run_end_late_codes(dut):
         check(centered and abs(codes[2] - value) <= 1, problems,
               f"byte {byte} at {value}{' (late)' if byte in late else ''}: window codes "
               f"{codes}, expected probes on both sides of {value} and a decision within one tap")
+    report(env, problems, dut._log)
+
+
+# ============================================================================
+# Read DQS override held by the spacing when a window's request is raised
+# ============================================================================
+@cocotb.test()
+async def spaced_override_in_window(dut):
+    """Read DQS overrides of bytes 0 and 1 are written about 32 cycles ahead
+    of a window's request. The second waits out the spacing of read DQS and
+    gate overrides past the request, so it must be held until the window's
+    hand-back. Each override writes the byte's present code."""
+    problems = []
+    env, windows = await tracked_rank(dut, flat_skews(int(cocotb.RANDOM_SEED), 12))
+    current = [await env.read_code(0, CODE_RD_DQS, byte) for byte in range(2)]
+    due = windows.next_request(80)
+    while env.cycle < due - 32:
+        await RisingEdge(dut.clk)
+    first = env.cycle
+    for byte in range(2):
+        await env.write_code(0, CODE_RD_DQS, byte, current[byte])
+    while not windows.after(first):
+        await env.cycles(16)
+    await env.cycles(60)
+    grant, release = windows.after(first)
+    request = next(cycle for cycle in windows.requests if cycle >= first)
+    codes = [(cycle, index) for cycle, rank, kind, index, _ in env.core.code_log
+             if rank == 0 and kind == CODE_RD_DQS and cycle >= first]
+    dut._log.info("overrides written from cycle %d, window request %d, grant %d, release %d, "
+                  "read DQS transfers (cycle, byte) %s", first, request, grant, release, codes)
+    check(sorted(index for _, index in codes) == [0, 1], problems,
+          f"read DQS transfers {codes}, one of byte 0 and one of byte 1 expected")
+    inside = [code for code in codes if request <= code[0] <= release]
+    check(not inside, problems, f"read DQS override transferred from the window's request "
+          f"(cycle {request}) to its release (cycle {release}): {inside}")
     report(env, problems, dut._log)

@@ -7,12 +7,12 @@ from cocotb.triggers import RisingEdge
 
 from trn_checks import (CI_RD_VREF, CI_SWEEP, CI_WR_VREF, check, masks, report, run_training,
                         setup_training, untrained)
-from trn_env import (CTRL_START, STATE_ABORTED, STATE_DONE, STATE_FAILED, STEP_GATE, STEP_NAMES,
-                     STEP_RD_VREF, STEP_WL, STEP_WR_EYE, STEP_WR_VREF, TrnEnv, sweep_value,
-                     vref_value)
+from trn_env import (CTRL_START, CTRL_TRACK_EN, STATE_ABORTED, STATE_DONE, STATE_FAILED,
+                     STEP_GATE, STEP_NAMES, STEP_RD_VREF, STEP_WL, STEP_WR_EYE, STEP_WR_VREF,
+                     TrnEnv, sweep_value, vref_value)
 from trn_phy import (BITS, BYTES, CODE_GATE, CODE_NAMES, CODE_RD_DESKEW, CODE_RD_DQS,
                      CODE_RD_VREF, CODE_WR_DESKEW, CODE_WR_DQ, MR_MISSION,
-                     PHY_READ_VREF_DEFAULT, SkewSet)
+                     PHY_READ_VREF_DEFAULT, Ramp, SkewSet)
 
 ALL_STEPS  = 0x7F
 GATE_BYTE  = 3
@@ -195,6 +195,77 @@ async def restore_gate_override_in_flight(dut):
     check(held == 1603, problems, f"PHY holds byte {GATE_BYTE}'s gate code {held}, "
           "1603 before the sweep")
     report(env, problems, dut._log)
+
+
+@cocotb.test()
+async def restore_gate_step_in_flight(dut):
+    """Rank 0 is tracked with a GATE_THRESHOLD of 1 under gate ramps of one
+    tap per 40 cycles, and the PHY takes each code 15 cycles after it is
+    presented, so gate steps of the rank are still on their way when START
+    of a GATE run is written. Every byte's preamble is out of reach, so
+    every byte fails GATE and must keep the gate code that reached the PHY
+    last before the gate sweep."""
+    problems = []
+    skews = SkewSet(int(cocotb.RANDOM_SEED), ranks=1)
+    for rank in range(4):
+        skews.write_vref_optimum[rank] = MR_MISSION[6] & 0x3F
+    env = TrnEnv(dut, skews=skews, watchdog=400_000)
+    await env.reset()
+    await env.program_timing()
+    await env.write("TRACK_CTRL", 1 << 8 | 4 << 16)
+    await env.write("TRACK_WIN", 0)
+    await env.load_codes(0, env.skews.trained_codes(0))
+    await env.write("RANKS", 1 | env.present << 4 | 1 << 8)
+    await env.cycles(8)
+
+    # Gate steps faster than the PHY takes them
+    env.core.code_delay = 15
+    begun = env.cycle
+    for byte in range(BYTES):
+        sign = 1 if byte % 2 else -1
+        env.core.set_read_drift(0, byte, Ramp(40, 24, begun, sign))
+        env.core.set_gate_drift(0, byte, Ramp(40, 96, begun, -sign))
+    await env.write("CTRL", CTRL_TRACK_EN)
+    env.ctl.traffic = True
+    # At this point of the refresh schedule the run copies the master copy
+    # about 35 cycles after START, before the waiting steps have drained
+    await env.cycles(3000)
+
+    for byte in range(BYTES):
+        env.skews.gate_out_of_reach(0, byte)
+    await setup_training(env, steps=1 << STEP_GATE, sweep=SHORT_SWEEP)
+    await env.write("REFRESH", 0x08)
+    since = len(env.core.code_log)
+    await env.write("CTRL", CTRL_START | CTRL_TRACK_EN)
+    started = env.core.cycle
+    env.ctl.traffic = False
+    status = await env.wait_end(300_000, poll=64)
+    check(status.state == STATE_FAILED, problems, f"GATE run ended {status}")
+
+    # Last gate code of each byte before the first gate sweep code
+    log = env.core.code_log
+    sweep = next(index for index in range(since, len(log))
+                 if log[index][1] == 0 and log[index][2] == CODE_GATE and log[index][4] == 0)
+    before = {}
+    for cycle, rank, kind, index, value in log[:sweep]:
+        if rank == 0 and kind == CODE_GATE:
+            before[index] = (cycle, value)
+    late = [cycle for cycle, _ in before.values() if cycle > started]
+    dut._log.info("START at cycle %d, first gate sweep code at cycle %d, %d bytes with a gate "
+                  "code after START", started, log[sweep][0], len(late))
+    held = env.core.settled_codes(0)[CODE_GATE]
+    for byte in range(BYTES):
+        cycle, value = before[byte]
+        copy = await env.read_code(0, CODE_GATE, byte)
+        check(copy == value and held[byte] == value, problems,
+              f"byte {byte}: last gate code before the sweep {value} (cycle {cycle}), after "
+              f"the run master copy {copy} and PHY {held[byte]}")
+
+    # The ramps outrun tracking, so the models' mission read errors are
+    # expected here and left out
+    for line in problems:
+        dut._log.error(line)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
 # ============================================================================

@@ -126,6 +126,7 @@ class TrackModel:
             if not self.voting(rank, inputs):
                 for byte in range(BYTES):
                     self.counter[rank][byte] = [0, 0]
+                    self.withdraw(rank, byte, inputs)
         applied = inputs.get("applied")
         if applied:
             self.take_applied(cycle, applied, inputs)
@@ -145,6 +146,17 @@ class TrackModel:
                     self.write_trained[rank][byte] = self.center[rank][byte]
             self.training_before[rank] = training
             self.trackable_before[rank] = trackable
+
+    def withdraw(self, rank, byte, inputs):
+        """A rank that is not tracked has no steps. Its waiting requests are
+        withdrawn, and only a step already presented to the code channel or
+        taken by it still goes out."""
+        for kind in (READ, GATE):
+            lane = (rank, byte, kind)
+            if self.pending[rank][byte][kind] and lane not in inputs.get("stepping", ()):
+                self.pending[rank][byte][kind] = False
+                if self.expected[lane]:
+                    self.expected[lane].pop()
 
     def voting(self, rank, inputs):
         return (inputs["track_enable"] and inputs["trackable"] >> rank & 1 and
@@ -508,12 +520,23 @@ class TrackEnv:
 
         await FallingEdge(dut.clk)
         self.check_outputs(cycle, ready)
+        inputs["stepping"] = self.stepping()
         self.issue_read(int(dut.epoch.value))
         self.model.cycle(cycle, inputs)
         model = self.model
         self.flags_before = (
             pack([model.held[r][b][READ] for r in range(RANKS) for b in range(BYTES)], 1),
             pack([model.held[r][b][GATE] for r in range(RANKS) for b in range(BYTES)], 1))
+
+    def stepping(self):
+        """Lanes with a step presented on the step output or in the code channel."""
+        lanes = {(rank, byte, KIND_OF_CODE[code_kind])
+                 for (rank, byte, code_kind), count in self.in_flight.items() if count}
+        dut = self.dut
+        if int(dut.step_valid.value) and int(dut.step_kind.value) in KIND_OF_CODE:
+            lanes.add((int(dut.step_rank.value), int(dut.step_index.value),
+                       KIND_OF_CODE[int(dut.step_kind.value)]))
+        return lanes
 
     def check_outputs(self, cycle, ready):
         dut = self.dut
@@ -849,6 +872,53 @@ async def test_lock(dut):
     read_after = sum(count for lane, count in env.steps.items() if lane[2] == READ)
     assert gate_after == gate_before, "gate stepped with GATE_THRESHOLD 0"
     assert read_after > read_before, "read steps stopped with GATE_THRESHOLD 0"
+    env.finish()
+
+
+@cocotb.test()
+async def test_untracked_requests(dut):
+    """Requests of a rank wait behind a slow code channel when the rank stops
+    being tracked by CODE_LOCK, by training and by TRACK_EN. The rank sends
+    at most the step already presented, and steps again once tracked."""
+    rng = random.Random(1809)
+    env = TrackEnv(dut, rng, read_threshold=1, gate_threshold=1)
+    await env.start()
+    ranks = [0, 1]
+    codes = random_codes(rng, ranks)
+    await env.load_codes(ranks, codes, through_training=True)
+    env.read_ranks = ranks
+
+    async def backlog_then(name, value, rank):
+        for lane in list(env.center):
+            env.center[lane] = phy_value(env, lane[0], lane[1], lane[2]) + 6
+        env.ready_rate = 0.05
+        await env.run(120)
+        waiting = sum(env.model.pending[rank][byte][kind]
+                      for byte in range(BYTES) for kind in (READ, GATE))
+        saved = env.inputs[name]
+        env.inputs[name] = value
+        before = sum(count for lane, count in env.steps.items() if lane[0] == rank)
+        env.ready_rate = 0.5
+        await env.run(200)
+        after = sum(count for lane, count in env.steps.items() if lane[0] == rank)
+        dut._log.info("%s: %d lanes of rank %d waiting, %d steps after it", name, waiting, rank,
+                      after - before)
+        if waiting < 4:
+            env.error(f"{name}: only {waiting} lanes of rank {rank} waiting, no backlog")
+        if after - before > 1:
+            env.error(f"{name}: {after - before} steps of untracked rank {rank}")
+        env.inputs[name] = saved
+        await env.run(400)
+        again = sum(count for lane, count in env.steps.items() if lane[0] == rank)
+        if again == after:
+            env.error(f"{name}: rank {rank} never stepped once tracked again")
+
+    for lane in codes:
+        env.center[(lane[0], lane[1], KIND_OF_CODE[lane[2]])] = codes[lane]
+    await backlog_then("track_lock", 0b0001, 0)
+    await backlog_then("training", 0b0010, 1)
+    await backlog_then("track_enable", 0, 0)
+    await env.drain()
     env.finish()
 
 
