@@ -397,6 +397,6 @@ module ow_trn_seq_tb
   );
 
   // No override path in this testbench
-  assign master.override_held = 1'b0;
+  assign master.code_pending = 1'b0;
 
 endmodule

@@ -17,7 +17,11 @@ module ow_trn_codes
     ow_trn_applied_if.codes applied,
     ow_trn_record_if.sink   record,
     ow_trn_access_if.codes  access,
-    ow_trn_master_if.codes  master
+    ow_trn_master_if.codes  master,
+
+    // Override buffer
+    input  logic override_buffered,
+    output logic override_spacing
 );
 
   // ==========================================================================
@@ -113,20 +117,20 @@ module ow_trn_codes
   // the transfer of the previous one, so a lane's read epoch advances at most
   // twice while one of its bursts is in flight. The count is loaded two below
   // the gap, because a code taken in the cycle it runs out is presented one
-  // cycle later.
+  // cycle later. The register block offers no such override while the
+  // spacing runs, so an offered override is refused only for room or
+  // priority.
   localparam int unsigned OVERRIDE_GAP = TAG_DEPTH + CODE_APPLY_CYCLES;
   localparam int unsigned GAP_W = $clog2(OVERRIDE_GAP);
   localparam logic [GAP_W-1:0] GAP_LOAD = GAP_W'(OVERRIDE_GAP - 2);
 
   logic             override_tracked;
-  logic             override_offer;
   logic             tracked_done;
   logic             tracked_waiting;
   logic [GAP_W-1:0] gap;
 
   assign override_tracked = (override.code.kind == CODE_RD_DQS) ||
       (override.code.kind == CODE_GATE);
-  assign override_offer = override.valid && !(override_tracked && (tracked_waiting || gap != '0));
   assign tracked_done = accepted && phy_source == SOURCE_OVERRIDE &&
       ((phy.code.kind == CODE_RD_DQS) || (phy.code.kind == CODE_GATE));
 
@@ -148,6 +152,8 @@ module ow_trn_codes
     end
   end
 
+  assign override_spacing = tracked_waiting || gap != '0;
+
   // ==========================================================================
   // Arbiter
   // ==========================================================================
@@ -160,12 +166,12 @@ module ow_trn_codes
 
   assign take_sweep     = sweep.valid && room && !other_held;
   assign take_step      = step.valid && !sweep.valid && room && !step_lane_held && !step_drop;
-  assign take_override  = override_offer && !sweep.valid && !step.valid && room;
+  assign take_override  = override.valid && !sweep.valid && !step.valid && room;
   assign offer          = take_sweep || take_step || take_override;
 
   assign sweep.ready    = room && !other_held;
   assign step.ready     = step_drop || (room && !sweep.valid && !step_lane_held);
-  assign override.ready = room && !sweep.valid && !step.valid && override_offer;
+  assign override.ready = room && !sweep.valid && !step.valid;
 
   always_comb begin
     if (sweep.valid) begin
@@ -189,25 +195,27 @@ module ow_trn_codes
   assign applied.waiting = |slot_valid;
 
   // ==========================================================================
-  // Overrides of the sequencer's rank
+  // Steps and overrides of the sequencer's rank
   // ==========================================================================
-  // An override accepted before START can still be on its way when a step of
-  // that rank begins. The sequencer takes its copy of the rank's codes only
-  // once no such override waits at the input or in the output buffer.
-  logic override_slot_held;
+  // A tracking step or an override accepted before START can still be on its
+  // way when a step of that rank begins. The sequencer takes its copy of the
+  // rank's codes only once no such code waits in the override buffer, at the
+  // step input or in the output buffer. Every input of this flag is a flop.
+  logic slot_pending;
 
   always_comb begin
-    override_slot_held = 1'b0;
+    slot_pending = 1'b0;
     for (int slot = 0; slot < 2; slot++) begin
-      if (slot_valid[slot] && slot_source[slot] == SOURCE_OVERRIDE &&
+      if (slot_valid[slot] && slot_source[slot] != SOURCE_SWEEP &&
           slot_code[slot].rank == master.rank) begin
-        override_slot_held = 1'b1;
+        slot_pending = 1'b1;
       end
     end
   end
 
-  assign master.override_held = override_slot_held ||
-      (override.valid && override.code.rank == master.rank);
+  assign master.code_pending = slot_pending ||
+      (step.valid && step.code.rank == master.rank) ||
+      (override_buffered && override.code.rank == master.rank);
 
   // ==========================================================================
   // Master copy

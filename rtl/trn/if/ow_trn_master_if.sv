@@ -11,8 +11,8 @@ interface ow_trn_master_if;
   logic [    RANK_W-1:0]                          rank;
   logic [BYTE_KINDS-1:0][BYTES-1:0][  CODE_W-1:0] byte_code;
   logic [           1:0][ BITS-1:0][DESKEW_W-1:0] deskew;
-  logic                                           override_held;  // override of rank pending
+  logic                                           code_pending;  // step or override of rank
 
-  modport codes(input rank, output byte_code, output deskew, output override_held);
-  modport seq(output rank, input byte_code, input deskew, input override_held);
+  modport codes(input rank, output byte_code, output deskew, output code_pending);
+  modport seq(output rank, input byte_code, input deskew, input code_pending);
 endinterface

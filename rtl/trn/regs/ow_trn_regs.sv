@@ -28,7 +28,9 @@ module ow_trn_regs
     ow_trn_run_if.regs    run,
     ow_trn_stat_if.regs   stat,
     ow_trn_access_if.regs access,
-    ow_trn_code_if.source override
+    ow_trn_code_if.source override,
+    input  logic          override_spacing,   // read DQS and gate spacing runs
+    output logic          override_buffered
 );
 
   // ==========================================================================
@@ -495,19 +497,26 @@ module ow_trn_regs
   // ==========================================================================
   // An accepted CODE_DATA write fills a one-entry buffer, and the write waits
   // in its access phase while the buffer is full. The buffer is not offered
-  // while a tracking window holds the DFI, so the window's centers do not
-  // move under it. Once offered it stays offered until taken.
+  // from a tracking window's request to its hand-back, so the window's
+  // centers do not move under it, nor is a read DQS or gate override offered
+  // while the spacing of the previous one runs. Once offered it stays offered
+  // until taken, which the code channel then does within a few cycles.
   logic  override_full_q;
   logic  override_offered_q;
   code_t override_code_q;
   logic  window_hold;
+  logic  spacing_hold;
   logic  override_fire;
 
   assign window_hold    = run.window_hold || (run.owned && !run.busy);
+  assign spacing_hold   = override_spacing &&
+      (override_code_q.kind == CODE_RD_DQS || override_code_q.kind == CODE_GATE);
   assign override_ready = !override_full_q;
-  assign override.valid = override_full_q && (override_offered_q || !window_hold);
+  assign override.valid = override_full_q &&
+      (override_offered_q || !(window_hold || spacing_hold));
   assign override.code  = override_code_q;
   assign override_fire  = override.valid && override.ready;
+  assign override_buffered = override_full_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

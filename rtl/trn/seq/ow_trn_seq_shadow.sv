@@ -28,10 +28,10 @@ module ow_trn_seq_shadow
   // ==========================================================================
   // Load
   // ==========================================================================
-  // The codes of the previous step, and an override accepted before START,
-  // may still be on their way to the PHY when a step begins. The copy is
-  // taken once the emitter has settled and no override of the rank is held,
-  // so the master copy then holds what the PHY holds.
+  // The codes of the previous step, a tracking step and an override accepted
+  // before START may still be on their way to the PHY when a step begins.
+  // The copy is taken once the emitter has settled and no step or override
+  // of the rank is pending, so the master copy then holds what the PHY holds.
   logic       waiting;
   code_kind_e kind;
   logic       write_side;
@@ -39,7 +39,7 @@ module ow_trn_seq_shadow
 
   assign busy        = waiting;
   assign master.rank = rank;
-  assign ready       = settled && !master.override_held;
+  assign ready       = settled && !master.code_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -125,6 +125,9 @@ module ow_trn_top
   ow_trn_applied_if code_applied ();
   ow_trn_master_if master ();
 
+  logic override_buffered;
+  logic override_spacing;
+
   // ==========================================================================
   // DFI fields by phase
   // ==========================================================================
@@ -199,7 +202,10 @@ module ow_trn_top
       .run        (run.regs),
       .stat       (stat.regs),
       .access     (access.regs),
-      .override   (code_override.source)
+      .override   (code_override.source),
+
+      .override_spacing (override_spacing),
+      .override_buffered(override_buffered)
   );
 
   // ==========================================================================
@@ -319,7 +325,10 @@ module ow_trn_top
       .applied (code_applied.codes),
       .record  (record.sink),
       .access  (access.codes),
-      .master  (master.codes)
+      .master  (master.codes),
+
+      .override_buffered(override_buffered),
+      .override_spacing (override_spacing)
   );
 
 endmodule

@@ -412,7 +412,9 @@ module ow_trn_track
   // ==========================================================================
   // Waiting requests are served round robin into the output register. The
   // step value is taken from the current value when it is loaded, which is
-  // stable because an override cancels the request of its own lane.
+  // stable because an override cancels the request of its own lane. Requests
+  // of a rank that is not tracked are withdrawn in every cycle, but a step
+  // already in the output register still goes out.
   logic                    step_valid_q;
   code_t                   step_code_q;
   logic       [LANE_W-1:0] last_pick_q;
@@ -427,9 +429,16 @@ module ow_trn_track
   logic                    pick_up;
   logic       [CODE_W-1:0] pick_current;
   lane_mask_t              picked;
+  lane_mask_t              untracked;
+
+  always_comb begin
+    for (int rank = 0; rank < RANKS; rank++) begin
+      untracked[rank] = {(BYTES * LANE_KINDS) {!voting[rank]}};
+    end
+  end
 
   assign step_free  = !step_valid_q || step.ready;
-  assign candidates = request_q & ~cancel;
+  assign candidates = request_q & ~cancel & ~untracked;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -524,8 +533,8 @@ module ow_trn_track
       request_up_q <= '0;
       held_q       <= '0;
     end else begin
-      busy_q    <= (busy_q | check_request) & ~advance_lane;
-      request_q <= (request_q | check_request) & ~cancel & ~picked;
+      busy_q    <= (busy_q | check_request) & ~advance_lane & ~(request_q & untracked);
+      request_q <= (request_q | check_request) & ~cancel & ~picked & ~untracked;
       for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
         for (int kind = 0; kind < LANE_KINDS; kind++) begin
           if (check_request[vote_rank_q][byte_index][kind]) begin
