@@ -176,7 +176,9 @@ written. The training architecture document describes those copies. Rows
 T29 to T40 come from a second review, of the changed plan and the
 specification, one row per finding in that review's order. Row T41 comes
 from a review of the tracker's rule for the source of write DQ codes, and
-row T42 from a review of the restore of failing lanes. The table below
+row T42 from a review of the restore of failing lanes. Rows T43 to T45 come
+from a review of the code channel, tracker and register changes that
+followed, with the review's cases shortened into listed tests. The table below
 gives each failing case, its severity, the fix and the test or run that
 covers it. The unmarked tests are in the test lists and pass in
 ``make test``, except trn_track_write, which is a listed known issue. Tests
@@ -293,4 +295,20 @@ T42   Two CODE_DATA writes of byte 3's gate code (1500, then      high         A
       of reach. The second waits out the 36-cycle spacing of                   or in its output register. The step's first sweep code
       gate overrides, reaches the PHY after the shadow copied                  waits for the copy.
       1500, and the failed byte was restored to 1500.
+T43   Rank 0 is tracked with a gate threshold of 1 under gate     medium       A step's copy of the master copy also waits until no        trn_restore_gate_step_in_flight
+      ramps of one tap per 40 cycles, and the PHY takes each                   tracking step of the rank is at the code store's step
+      code 15 cycles after it is presented. START of a GATE run                input or in its output register, as well as no override of
+      with every byte out of reach copies the master copy about                the rank in the override buffer or the output register.
+      35 cycles later, while gate steps of rank 0 still wait in
+      the step register and the output register. They reach the
+      PHY after the copy, and failed bytes were restored one tap
+      off the code held before the sweep.
+T44   Requests of 18 lanes of a rank wait behind a slow code      medium       Requests of a rank that is not tracked are withdrawn in     trn_track_untracked
+      channel when the rank is locked, trained or TRACK_EN is                  every cycle, with the busy bits of their lanes. A step
+      cleared. Every one was still sent, one per transfer, to a                already in the step output register still goes out, and
+      rank that is not tracked, and into a run's first step.                   the copy of T43 waits for it.
+T45   Two read DQS overrides written about 32 cycles ahead of a   low          The register block applies the spacing before it offers a   trn_override_spaced_in_window
+      tracking window's request. The second was offered, refused               read DQS or gate override, so the code channel refuses an
+      by the 36-cycle spacing, and stayed offered through the                  offered override only for room or priority and the
+      window's hold, so it reached the PHY inside the window.                  window's hold applies to every override not yet offered.
 ====  ==========================================================  ===========  ==========================================================  ==============================================

@@ -1185,7 +1185,10 @@ codes (from the master copy) become their *trained values*. Outside the
 rank's training, an override of one of those codes makes its value the
 trained value, and so does a sweep code of a run that the PHY accepts after
 TRAINING has cleared. A rank that is not tracked has no votes, steps or
-windows, and its vote counters are held at zero.
+windows, and its vote counters are held at zero. Its steps that wait to be
+offered are withdrawn in the cycle in which it stops being tracked, but a
+step already offered to the code channel is still transferred, and a
+step's copy of the master copy waits for it (section 8.4).
 
 9.2 Read votes and epochs
 -------------------------

@@ -285,6 +285,13 @@ trn_restore_gate_override_in_flight  overrides of byte 3's gate code to 1500 and
                                      byte out of reach, no grant debt and PULL_IN
                                      1: 1603 reaches the PHY after START and the
                                      failed byte keeps 1603
+trn_restore_gate_step_in_flight      rank 0 tracked with GATE_THRESHOLD 1 under
+                                     gate ramps of 1 tap per 40 cycles and a PHY
+                                     that takes each code 15 cycles after it is
+                                     presented, then a GATE run with every byte
+                                     out of reach: each byte keeps the last gate
+                                     code before the sweep, steps after START
+                                     included
 trn_restore_rd_vref                  every step, byte 5 with 11-tap read eyes at
                                      its best read Vref (32) and every read Vref
                                      set to 32 by override: RD_VREF fails byte 5
@@ -316,6 +323,10 @@ trn_override_run_end                 a PHY that takes each code 15 cycles after 
                                      codes reach the PHY after its hand-back: the
                                      first window probes every byte on both sides
                                      of the code in the PHY and the master copy
+trn_override_spaced_in_window        read DQS overrides of bytes 0 and 1 about 32
+                                     cycles before a window's request: the second
+                                     waits out the spacing and is held until the
+                                     window's hand-back
 ===================================  ==============================================
 
 The write tests use reduced sweeps in CI: N = 4 with vote limit 0 and the

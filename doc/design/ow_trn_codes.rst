@@ -32,24 +32,26 @@ ow_trn_codes_record   eye edges (ow_ram_1r1w) and fail masks, register reads
 
 The ports of ow_trn_codes are listed in the table below.
 
-=========  =====  ========================  ===================================
-Port       Dir    Type                      Description
-=========  =====  ========================  ===================================
-clk        in     1                         DFI clock
-rst_n      in     1                         block reset, synchronous
-cfg        modp.  ow_trn_cfg_if.unit        not read
-sweep      modp.  ow_trn_code_if.sink       sequencer codes, priority 1
-step       modp.  ow_trn_code_if.sink       tracking steps, priority 2
-override   modp.  ow_trn_code_if.sink       software overrides, priority 3
-phy        modp.  ow_trn_code_if.source     code channel to the PHY
-applied    modp.  ow_trn_applied_if.codes   valid in each cycle of a transfer,
-                                            with the code's source, and
-                                            waiting while a slot holds a code
-record     modp.  ow_trn_record_if.sink     edges, fail masks and their clear
-access     modp.  ow_trn_access_if.codes    register reads
-master     modp.  ow_trn_master_if.codes    every code of one rank, to the
-                                            sequencer
-=========  =====  ========================  ===================================
+=================  =====  ========================  ===================================
+Port               Dir    Type                      Description
+=================  =====  ========================  ===================================
+clk                in     1                         DFI clock
+rst_n              in     1                         block reset, synchronous
+cfg                modp.  ow_trn_cfg_if.unit        not read
+sweep              modp.  ow_trn_code_if.sink       sequencer codes, priority 1
+step               modp.  ow_trn_code_if.sink       tracking steps, priority 2
+override           modp.  ow_trn_code_if.sink       software overrides, priority 3
+phy                modp.  ow_trn_code_if.source     code channel to the PHY
+applied            modp.  ow_trn_applied_if.codes   valid in each cycle of a transfer,
+                                                    with the code's source, and
+                                                    waiting while a slot holds a code
+record             modp.  ow_trn_record_if.sink     edges, fail masks and their clear
+access             modp.  ow_trn_access_if.codes    register reads
+master             modp.  ow_trn_master_if.codes    every code of one rank, to the
+                                                    sequencer
+override_buffered  in     1                         the override buffer of ow_trn_regs
+override_spacing   out    1                         read DQS and gate override spacing
+=================  =====  ========================  ===================================
 
 2 Arbiter and output register
 =============================
@@ -88,13 +90,16 @@ handshake. A step taken in any other way reaches the PHY. A step and an
 override of one lane that wait together go in priority order, the step
 first, so the override sets the final value.
 
-An override of a read DQS or gate code is held on its channel until the
-previous such override has been transferred to the PHY and a count of
-OVERRIDE_GAP (TAG_DEPTH + CODE_APPLY_CYCLES, 36) cycles from that transfer
-has run out, so it is presented to the PHY no sooner than 36 cycles after
-the previous one. The source kept with each code in the buffer
-tells the count that an override reached the PHY. Other overrides, sweep
-codes and steps are not held.
+A read DQS or gate override must reach the PHY no sooner than OVERRIDE_GAP
+(TAG_DEPTH + CODE_APPLY_CYCLES, 36) cycles after the previous one. The unit
+keeps the spacing state and ow_trn_regs applies it. ``override_spacing`` is
+high from the cycle such an override is taken until it has been transferred
+to the PHY and a count loaded at that transfer has run out, and the register
+block offers no read DQS or gate override while it is high. The source kept
+with each code in the buffer tells the count that an override reached the
+PHY. An offered override is therefore refused only for room or for a sweep
+code or step, so a tracking window's hold applies to every override not yet
+offered. Other overrides, sweep codes and steps are not spaced.
 
 ``applied.valid`` is ``phy.valid`` and ``phy.ready`` together and
 ``applied.code`` is ``phy.code``, with no register. The sequencer and the
@@ -130,9 +135,12 @@ and registers the value. ``access.code_value`` follows CODE_SEL and every
 transfer one cycle later, and reads 0 for kind 7 or an index out of range.
 The rank read gives the sequencer every byte code and deskew of the rank on
 ``master.rank``. It is a multiplexer over the flops with no register, so a
-transfer shows on it in the next cycle. ``master.override_held`` is set,
-with no register, while the override input is valid with a code of that
-rank or a slot of the output register holds an override of it.
+transfer shows on it in the next cycle. ``master.code_pending`` is set,
+with no register, while the override buffer of ow_trn_regs holds a code of
+that rank (``override_buffered``), the step input holds a step of it, or a
+slot of the output register holds a step or an override of it. Each of these
+is a flop, so the flag adds two 2-bit rank compares per slot and source to
+the shadow's enable and nothing to the arbiter's paths.
 
 4 Edges and fail masks
 ======================

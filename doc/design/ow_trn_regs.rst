@@ -28,28 +28,30 @@ ow_trn_regs_cfg     training and tracking settings, their reset values and
 
 The ports are listed in the table below.
 
-===========  =====  ========================  ================================
-Port         Dir    Type                      Description
-===========  =====  ========================  ================================
-clk          in     1                         DFI clock
-rst_n        in     1                         block reset, synchronous
-apb_psel     in     1                         APB select
-apb_penable  in     1                         APB enable
-apb_pwrite   in     1                         APB write
-apb_paddr    in     12                        APB byte address
-apb_pwdata   in     32                        APB write data
-apb_pstrb    in     4                         not used, every write is whole
-apb_pprot    in     3                         not used
-apb_prdata   out    32                        APB read data
-apb_pready   out    1                         APB ready
-apb_pslverr  out    1                         APB error
-irq          out    1                         level interrupt
-cfg          modp.  ow_trn_cfg_if.regs        settings of every unit
-run          modp.  ow_trn_run_if.regs        START, ABORT, LOAD and status
-stat         modp.  ow_trn_stat_if.regs       errors, flags, FLAG_CLEAR
-access       modp.  ow_trn_access_if.regs     code, edge and fail reads
-override     modp.  ow_trn_code_if.source     overrides, priority 3
-===========  =====  ========================  ================================
+=================  =====  ========================  ================================
+Port               Dir    Type                      Description
+=================  =====  ========================  ================================
+clk                in     1                         DFI clock
+rst_n              in     1                         block reset, synchronous
+apb_psel           in     1                         APB select
+apb_penable        in     1                         APB enable
+apb_pwrite         in     1                         APB write
+apb_paddr          in     12                        APB byte address
+apb_pwdata         in     32                        APB write data
+apb_pstrb          in     4                         not used, every write is whole
+apb_pprot          in     3                         not used
+apb_prdata         out    32                        APB read data
+apb_pready         out    1                         APB ready
+apb_pslverr        out    1                         APB error
+irq                out    1                         level interrupt
+cfg                modp.  ow_trn_cfg_if.regs        settings of every unit
+run                modp.  ow_trn_run_if.regs        START, ABORT, LOAD and status
+stat               modp.  ow_trn_stat_if.regs       errors, flags, FLAG_CLEAR
+access             modp.  ow_trn_access_if.regs     code, edge and fail reads
+override           modp.  ow_trn_code_if.source     overrides, priority 3
+override_spacing   in     1                         read DQS and gate override spacing
+override_buffered  out    1                         the override buffer is full
+=================  =====  ========================  ================================
 
 2 APB handshake
 ===============
@@ -106,13 +108,22 @@ MR6   0x0818   tCCD_L 6 (A12:A10 = 010), VrefDQ range 1, value 24
 ===========
 
 An accepted CODE_DATA write fills a one-entry buffer with the selected rank,
-kind and index and the written value.The buffer is offered on ``override``
-unless a tracking window holds the DFI (OWNED without BUSY), so the window's
-centers do not move under it. The specification holds it from the window's
-request, which the sequencer does not yet export, so an override can still
-be transferred between a window's request and its grant. Once offered, the code stays offered until the
-code channel takes it, which keeps persistency; an override offered in the
-cycle a window takes the DFI is therefore transferred during that window.
+kind and index and the written value. The buffer is not offered on
+``override`` from a tracking window's request to its hand-back or refusal
+(``run.window_hold``, or OWNED without BUSY), so the window's centers do not
+move under it. A read DQS or gate override is also not offered while
+``override_spacing`` from ow_trn_codes is high, so the 36-cycle spacing is
+applied before the offer and the code channel refuses an offered override
+only for room or for a sweep code or step ahead of it. Once offered, the code
+stays offered until the code channel takes it, which keeps persistency.
+``override_buffered`` tells the code store that the buffer is full, so the
+sequencer's copy of a rank's codes waits for an override of that rank that
+is not yet offered.
+
+The hold and the spacing gate add one OR and one AND, from flops, to
+``override.valid``. The spacing term left the code channel's arbiter, so the
+path from the buffer through the arbiter to the output register is as long
+as before.
 
 5 Interrupt, counters and pulses
 ================================

@@ -77,7 +77,13 @@ a 13-bit limit compare per lane, in parallel.
 ==================
 
 Requests are served round robin into the step output register, and the
-step value is the lane's current value plus or minus one at that time. The
+step value is the lane's current value plus or minus one at that time.
+Requests of a rank that is not tracked are withdrawn in every cycle, and
+such a lane's busy bit clears with its request, so the lane votes again once
+the rank is tracked. They are also masked from the round robin in the cycle
+the rank stops being tracked. A step already in the output register still
+goes out, and the sequencer's copy of the master copy waits for it. The mask
+adds one AND gate ahead of the 72-lane round robin, from flops. The
 applied monitor is registered once (stage A1) and again (stage A2). The
 epoch of a byte advances at the edge that ends cycle *a* + 2 for every read
 DQS or gate code accepted in cycle *a*, so the epoch port shows the new
@@ -180,6 +186,10 @@ trn_track_dq_value       overrides of the center plus or minus the probe
 trn_track_late_run_dq    write DQ codes of a run that the PHY takes after
                          TRAINING clears, before RANKS.LOAD, after the rank
                          turns trackable and while a window opens
+trn_track_untracked      requests of 17 or 18 lanes behind a slow code
+                         channel when the rank is locked, trained or TRACK_EN
+                         clears: at most one step after it, steps again once
+                         tracked
 =======================  =====================================================
 
 Each test was run against deliberately broken copies of the unit (epoch
