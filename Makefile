@@ -100,13 +100,14 @@ mutants:
 # Formal proofs
 # -----------------------------------------------------------------------------
 
-# The proofs run side by side. Each sby call fails on anything but PASS, and
-# the target fails if any one does. A run still going after its time limit is
-# stopped and fails. The 16- and 32-ID tracker tasks are left out, because
-# tracker_watch proves the free list at its full sizes, and so are the
-# bounded route_merge tasks, which its unbounded tasks cover. The wait bound
-# with windows and BIST grants takes longer than the rest together, so it has
-# a target of its own outside ci (formal/README.rst).
+# Every task runs as its own sby call, as many at a time as there are cores,
+# so that each has a core to itself within its time limit. A call fails on
+# anything but PASS, and the target fails if any one does. A run still going
+# after its time limit is stopped and fails. The 16- and 32-ID tracker tasks
+# are left out, because tracker_watch proves the free list at its full
+# sizes, and so are the bounded route_merge tasks, which its unbounded tasks
+# cover. The wait bound with windows and BIST grants takes longer than the
+# rest together, so it has a target of its own outside ci (formal/README.rst).
 FORMAL_RUNS           := tracker:ids4,ids8 tracker_watch:read,write \
                          wait_arb:read,write,read_mixed,write_mixed wait: route: \
                          route_merge:read_state,read_inside,read_order,write_state,write_inside,write_order \
@@ -119,19 +120,20 @@ FORMAL_ONLINE_TIMEOUT := 3600
 define formal_runs
 rm -rf $(BUILD)/$(3)
 mkdir -p $(BUILD)/$(3)
-status=0; \
 for run in $(1); do \
   name=$${run%%:*}; tasks=$${run#*:}; \
-  (cd formal && code=0 && timeout $(2) sby -f --prefix ../$(BUILD)/$(3)/$$name \
-    $$name.sby $${tasks//,/ } > ../$(BUILD)/$(3)/$$name.log 2>&1 || code=$$?; \
-    echo $$code > ../$(BUILD)/$(3)/$$name.rc) & \
-done; \
-wait; \
-for run in $(1); do \
-  name=$${run%%:*}; code=$$(cat $(BUILD)/$(3)/$$name.rc 2>/dev/null || echo missing); \
-  echo "formal $$name: exit $$code"; \
+  if [ -z "$$tasks" ]; then echo "$$name"; else for task in $${tasks//,/ }; do echo "$$name $$task"; done; fi; \
+done > $(BUILD)/$(3)/jobs
+xargs -P $(JOBS) -L 1 sh -c 'job=$$0$${1:+_$$1}; code=0; \
+  (cd formal && timeout $(2) sby -f --prefix ../$(BUILD)/$(3)/$$0 $$0.sby $$1) \
+    > $(BUILD)/$(3)/$$job.log 2>&1 || code=$$?; \
+  echo $$code > $(BUILD)/$(3)/$$job.rc' < $(BUILD)/$(3)/jobs
+status=0; \
+while read name task; do \
+  job=$$name$${task:+_$$task}; code=$$(cat $(BUILD)/$(3)/$$job.rc 2>/dev/null || echo missing); \
+  echo "formal $$job: exit $$code"; \
   if [ "$$code" != 0 ]; then status=1; fi; \
-done; \
+done < $(BUILD)/$(3)/jobs; \
 exit $$status
 endef
 
