@@ -30,10 +30,14 @@ GATES         = $(PNR)/gates
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test elab coverage formal formal-online model synth \
+.PHONY: ci lint lint-verilator lint-slang test test-trn elab coverage formal formal-online model synth \
         mutants clean pnr pnr-source gates trn-full synth-trn
 
-ci: lint test elab coverage formal mutants
+# In ci every listed test runs once, the training block's on the simulator
+# and the BIST's on Verilator under coverage, because running the BIST's
+# tests on both would double the longest part of ci. make test runs both
+# blocks on the simulator.
+ci: lint elab test-trn coverage formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -66,19 +70,23 @@ lint-slang:
 test:
 	python3 dv/run.py --output $(BUILD)/tests
 
+test-trn:
+	python3 dv/run.py --include 'trn-*' --output $(BUILD)/tests-trn
+
 # Full-length runs of the training block's targets, outside ci. The lists in
 # dv/lists/full hold the runs that ci takes in shortened form.
 trn-full:
 	python3 dv/run.py --lists dv/lists/full --timeout 7200 --output $(BUILD)/trn-full
 
-# Stale results of tests that left the lists would count, so start clean. The
-# report is written even when a test fails, and the target then fails.
+# The BIST's tests on Verilator. Stale results of tests that left the lists
+# would count, so start clean. The report is written even when a test fails,
+# and the target then fails.
 coverage:
-	rm -rf $(BUILD)/tests $(BUILD)/coverage
+	rm -rf $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
 	status=0; \
-	python3 dv/run.py --sim verilator --coverage --timeout 300 --exclude 'trn-*' --output $(BUILD)/tests || status=$$?; \
-	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/tests/*/coverage.dat; \
+	python3 dv/run.py --sim verilator --coverage --timeout 300 --exclude 'trn-*' --output $(BUILD)/coverage/tests || status=$$?; \
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/tests/*/coverage.dat; \
 	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
 	  | tee $(BUILD)/coverage/summary.txt; \
 	verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/merged.dat; \

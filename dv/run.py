@@ -287,6 +287,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=300, help="seconds a test may run")
     parser.add_argument("--output", type=pathlib.Path, default=OUTPUT, help="folder of the test runs")
+    parser.add_argument("--include", action="append", default=[], metavar="GLOB",
+                        help="run only the lists whose file name matches (repeatable)")
     parser.add_argument("--exclude", action="append", default=[], metavar="GLOB",
                         help="leave out the lists whose file name matches (repeatable)")
     parser.add_argument("--lists", type=pathlib.Path, default=LISTS, metavar="FOLDER",
@@ -303,6 +305,10 @@ def main():
     names = {test.name for test in tests}
     if arguments.lists.resolve() == LISTS:
         errors += [f"{KNOWN_ISSUES.relative_to(ROOT)}: no test named {name}" for name in known if name not in names]
+    if arguments.include:
+        tests = [test for test in tests
+                 if any(fnmatch.fnmatch(test.origin.split(":")[0].split("/")[-1], pattern)
+                        for pattern in arguments.include)]
     for pattern in arguments.exclude:
         tests = [test for test in tests if not fnmatch.fnmatch(test.origin.split(":")[0].split("/")[-1], pattern)]
 

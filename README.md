@@ -247,18 +247,20 @@ The test command is
 make ci
 ```
 
-which runs lint, every listed test on the simulator, the synthesis design rule
-check, line and branch coverage, the formal proofs and the mutant tables.
-Tests of both blocks are listed in `dv/lists/*.tests` (the training block's
-lists start with `trn-`) and run by `dv/run.py`. The make targets are listed
-below.
+which runs lint, the synthesis design rule check, the training block's tests
+on the simulator, the BIST's tests on Verilator with line and branch coverage,
+the formal proofs and the mutant tables. Each listed test runs once in CI.
+`make test` runs the tests of both blocks on the simulator. Tests of both
+blocks are listed in `dv/lists/*.tests` (the training block's lists start with
+`trn-`) and run by `dv/run.py`. The make targets are listed below.
 
 | Target     | Contents                                                        |
 |------------|-----------------------------------------------------------------|
 | `lint`     | Verilator `-Wall` and slang on both blocks and their checkers   |
 | `test`     | every listed test of both blocks on the simulator, from a random start state |
+| `test-trn` | the training block's tests on the simulator                    |
 | `elab`     | synthesis design rule check of both blocks (latches, loops, drivers) |
-| `coverage` | the BIST's tests on Verilator, with line and branch coverage    |
+| `coverage` | the BIST's tests on Verilator from a random start state, with line and branch coverage |
 | `formal`   | the SymbiYosys proofs of the BIST in `formal/` |
 | `mutants`  | the deliberate test bugs of `dv/mutants/mutants.tsv` (BIST) and `dv/mutants/trn_mutants.tsv` (training block) |
 | `synth`    | synthesis of the BIST for ASAP7 at the slow corner              |
