@@ -37,11 +37,11 @@ weakness  Refill held behind withheld W       A write head at its ID limit, or r
 weakness  Full stage behind an initiator      The block cannot tell a controller that keeps AWREADY low until it has the W beats of earlier writes from one whose write queue is full. While the W beats due next belong to a port whose initiator holds them back, and the controller holds no W beat, a full AW stage does not hold back the refill, so the bucket gains whole tokens even where the controller's own queue is full. A full AR stage likewise does not hold it back while a port leaves an R beat untaken in front of the controller's R channel. Both last only while the initiator holds back W or leaves the response untaken. No test measures the share in these cases.
 weakness  Fragment lengths tested             share_fragment_lengths runs INCR bursts of 1 to 72, 125 to 132 and 249 to 256 beats and 16 other lengths, not every length from 1 to 256, to stay within the test time-out on the coverage simulator.
 check     Bounded proofs                      The wait bound and response routing of the whole ow_share are proved to 22 and 10 cycles only, at two mission and two BIST IDs, reads of four beats (wait) or one fragment (route), single-beat writes, SHARE zero and no window. The wait bound with windows, SHARE free and online BIST grants (``make formal-online``, outside CI, bounded at 22 cycles) found two arbiter faults, which are fixed. It was last run on the RTL before the firewall decoders moved into ow_share and the last changes of the refill rule, and has not been run on the present RTL. In that run it found no counterexample in 20 steps but did not decide steps 21 and 22 within 50 minutes on a loaded machine. Within one more hour, BMC on smtbmc with yices was stopped in step 11 and ``abc pdr`` found neither a proof nor a counterexample, so it has not passed. It reaches the ID limit in no trace. The firewall proof decodes with one fixed map. The per-ID order at the port merge, the free list at 64 and 128 IDs, the firewall, the drain, the bucket and the arbiter wait bound are proved unbounded. The 32-ID free-list task does not decide and is not run.
-weakness  Hold buffers of ow_share            ``make pnr UNIT=ow_share`` meets hold with 22,403 hold cells, 14.1% of its cell area, from the platform's hold buffers, and hold repair after the clock tree stops at its cap on added cells. With the ports timed from the ideal clock edge the same flow left 23,638 (14.9%). Of about 400 sampled hold cells, 100 sat on paths from input ports (139 with the ideal edge) and the rest on paths between registers. The port clock takes the earliest clock pin of the seven units (64.5 ps at BC), while the registers of ow_share sit 147 ps to 303 ps down its tree, and hold at WC launches inputs with the BC value. Built from BUFx2 the unit held 31,443 hold cells (19.0%).
+weakness  Hold cells                          Every unit carries hold cells, from 10.4% (ow_regs) to 30.5% (ow_addr) of its cell area, and ow_issue 56,560 cells or 25.5% (``make pnr``). An input from another unit may change 100 ps after the edge, the port clock's budget, while the registers sit up to 360 ps down the unit's own clock tree at WC (ow_issue, 104 ps to 360 ps), so such inputs take delay cells, and so do paths between registers far apart on one tree. In ow_addr and ow_issue the flow's hold repair stops at its cap on added cells, so a second repair follows the clock tree. Both repair to 20 ps beyond the constraint. With one repair, ow_issue ended 5.4 ps short of hold at BC on 1,754 endpoints once routed, and ow_addr, repaired to 10 ps, 3.7 ps short on two outputs.
 weakness  Window model cut down               To finish within five minutes the window model lets each commit change one window only while no set is pending, runs single-fragment mission reads with one outstanding, and checks op ownership through the busy mask instead of per op. Burst merging and the last-beat flag are no longer covered by any protocol model, only by the tests and the per-ID order proof.
-target    Layout of ow_issue                  ``make pnr UNIT=ow_issue`` leaves 295 router DRC violations (metal spacing, end-of-line, corner spacing and 76 shorts to VDD and VSS, on M4) along the pin edge of the read tracker macro, whose signal pins on M4 end 24 nm from its own M4 power stripes. Extraction refuses the shorted layout, so the timing report and the equivalence check are not reached and ``make pnr`` fails. Rows kept 5 um from the macro left 293. Earlier runs left 317 and 314 at the left edge of the core with the core filled to 45% and 35%. Under port clocks of 150 ps and 300 ps and of 103.2 ps and 184.3 ps the unit routed with no violation, met setup and hold at both corners and was proved equal to its RTL. Placing the macro by hand, as for ow_fmap, was not tried.
 weakness  Window use through two pauses       The sequencer looks one instruction past a PAUSE. Where two PAUSE instructions lie between a read-only pass and an ELEMENT with a write, the windows of the read-only pass stay in use through the first PAUSE, so a commit that changes one of them there stops the run with ERROR 9, although the ELEMENT fences the boundary (interface specification, section 10.1). Section 7.5 of the interface specification states this, and seq_window_use_pause_before_write checks it.
-weakness  Port clock                          The port clock of ``syn/ow_top.sdc`` takes the earliest clock pin latency of the seven units, measured under the previous port clock, but the trees of the small units follow the port clock (ow_seq at WC: 205.9, 128.8 and 87.7 ps under 300, 184.3 and 120.3 ps), so the value does not settle. Under 64.5 ps and 120.3 ps the trees of ow_addr and ow_seq reach clock pins up to 3.9 ps and 16.5 ps earlier at BC (6.5 ps and 32.6 ps at WC), so ``make pnr`` fails on both. The timer keeps one constraint set for both corners, so input hold at WC, input setup at BC, output setup at WC and output hold at BC take the other corner's value, which is pessimistic.
+check     Assembled block timing              Each unit is laid out alone against the budgets of ``syn/ow_top.sdc``. On every net between two units these leave 50 ps for setup and 50 ps for hold at both corners, for the skew between the clock pins of the two units and the wire between them. No layout or timing run of the assembled ow_top measures either, so the units' results stand for ow_top only within that allowance.
+weakness  Macro timing at one corner          The Liberty models of the platform's RAM macros have one typical corner, which the layout loads for WC and BC alike. Paths into and out of the macros of ow_issue and ow_fmap are therefore timed at BC with the typical clock-to-output and setup and hold values, not with fast-corner ones.
 ========  ==================================  ==================================================
 
 3 PHY training block

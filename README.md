@@ -100,19 +100,16 @@ The results below come from the make target named in each row.
 | Cells (registers) | | 303,482 (63,919) | `make synth` |
 | Line and branch coverage | at least 90% each | 99.4% and 98.0% | `make coverage` |
 | Mutants of the BIST table killed | every row, at most 2 waived | 38 killed, 2 waived, of 40 rows | `make mutants` |
-| Units routed with no DRC violation and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | six (all but ow_issue) | `make pnr` |
-| Units whose clock tree reaches no clock pin before the port clock | all seven | four of six timed (ow_addr 3.9 ps at BC and 6.5 ps at WC early, ow_seq 16.5 ps and 32.6 ps) | `make pnr` |
-| Port clock latency, BC and WC | | 64.5 ps and 120.3 ps | `make pnr` |
-| Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | not reported, the final report stops on 76 shorts | `make pnr UNIT=ow_issue` |
-| Router DRC violations, ow_issue | 0 | 295 | `make pnr UNIT=ow_issue` |
-| Worst slack after routing, ow_cmp: setup WC/BC, hold WC/BC | at least 0 ps | +1505/+1766, +32.3/+7.7 ps | `make pnr UNIT=ow_cmp` |
-| Worst slack after routing, ow_fmap: setup WC/BC, hold WC/BC | at least 0 ps | +1307/+1706, +34.7/+7.6 ps | `make pnr UNIT=ow_fmap` |
-| Worst slack after routing, ow_regs: setup WC/BC, hold WC/BC | at least 0 ps | +1255/+1666, +74.7/+9.3 ps | `make pnr UNIT=ow_regs` |
-| Worst slack after routing, ow_addr: setup WC/BC, hold WC/BC | at least 0 ps | +1347/+1703, +67.2/+8.2 ps | `make pnr UNIT=ow_addr` |
-| Worst slack after routing, ow_seq: setup WC/BC, hold WC/BC | at least 0 ps | +1196/+1619, +68.5/+9.7 ps | `make pnr UNIT=ow_seq` |
-| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +946/+1518, +36.0/+7.1 ps | `make pnr UNIT=ow_share` |
-| Hold cells of ow_share, share of its cell area | | 22,403, 14.1% | `make pnr UNIT=ow_share` |
-| Routed netlists proved equal to their RTL with no open value | every unit | six (ow_issue not checked after its routing failed) | `make pnr` |
+| Units routed with no router DRC violation, every net routed, and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | all seven | `make pnr` |
+| Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | +393/+812, +83.4/+15.4 ps | `make pnr UNIT=ow_issue` |
+| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +187/+485, +48.6/+6.1 ps | `make pnr UNIT=ow_share` |
+| Worst slack after routing, ow_fmap: setup WC/BC, hold WC/BC | at least 0 ps | +271/+351, +39.9/+8.3 ps | `make pnr UNIT=ow_fmap` |
+| Worst slack after routing, ow_cmp: setup WC/BC, hold WC/BC | at least 0 ps | +272/+351, +58.7/+7.0 ps | `make pnr UNIT=ow_cmp` |
+| Worst slack after routing, ow_regs: setup WC/BC, hold WC/BC | at least 0 ps | +225/+322, +31.4/+4.6 ps | `make pnr UNIT=ow_regs` |
+| Worst slack after routing, ow_addr: setup WC/BC, hold WC/BC | at least 0 ps | +788/+966, +35.4/+7.0 ps | `make pnr UNIT=ow_addr` |
+| Worst slack after routing, ow_seq: setup WC/BC, hold WC/BC | at least 0 ps | +271/+344, +22.3/+7.2 ps | `make pnr UNIT=ow_seq` |
+| Hold cells, share of the unit's cell area | | ow_issue 56,560 (25.5%), ow_share 21,576 (13.5%), ow_cmp 14,285 (17.7%), ow_fmap 10,258 (11.7%), ow_regs 5,636 (10.4%), ow_addr 4,059 (30.5%), ow_seq 1,111 (12.1%) | `make pnr` |
+| Routed netlists proved equal to their RTL with no open value | every unit | all seven | `make pnr` |
 | Control outputs known after reset from x, synthesized ow_top | all | all | `make gates` |
 | Offline March C- with stuck-at, transition and coupling faults on the synthesized ow_top, log and counters equal to the model | pass | pass | `make gates` |
 
@@ -127,19 +124,21 @@ are listed in Owerri-MBIST formal proofs, sections 1 and 6.
 Layout runs unit by unit, because the design is about 300,000 cells. Each
 unit is synthesized as the top, with its interface ports flattened by the
 synthesis tool, and taken through the stock flow from `syn/config.mk` and
-`syn/ow_top.sdc`. The macros of ow_fmap are placed from `syn/ow_fmap_macros.tcl`
-in four columns with their pins facing open rows, and ow_share takes the
-platform's hold buffers. Every unit was laid out on the RTL of this
-repository. ow_issue leaves 295 router DRC violations on M4 along the pin edge of
-its read tracker macro, and the clock trees of ow_addr and ow_seq reach clock
-pins before the port clock, so `make pnr` fails and no release is declared.
-These misses are in the known issues. The ports of every unit are timed from a
-port clock with a latency for the clock tree's insertion delay
-(`syn/ow_top.sdc`). Measured from the routed trees, that latency does not
-settle, because the trees of the small units follow it, as the known issues
-also say. The gate-level March C- run covers two rows
-of two bursts, the smallest range in which the up and down walks both cross a
-column and a row boundary. The tools behind each target are described in
+`syn/ow_top.sdc`. The macros of ow_fmap and ow_issue are placed from
+`syn/ow_fmap_macros.tcl` and `syn/ow_issue_macros.tcl` with their pins facing
+open rows, ow_share takes the platform's hold buffers, and ow_addr and
+ow_issue run a second hold repair after the clock tree. The ports of every
+unit are timed from a port clock whose 100 ps latency is a budget for the
+clock at the far side of the port, not a measured tree. Each net between two
+units has an arrival time at its driver, and its two ends share one cycle for
+setup. For hold the driver is held to 150 ps after the edge and the receiver
+assumes no change before 100 ps. The firewall decode and the window compare
+both lie inside ow_share, so the firewall round trip is one timed path. Every
+unit was laid out on the RTL of this repository under these constraints, and
+every figure above comes from one `make pnr` run. What the unit budgets leave
+to the assembled block is stated in the known issues. The gate-level March C-
+run covers two rows of two bursts, the smallest range in which the up and down
+walks both cross a column and a row boundary. The tools behind each target are described in
 Owerri-MBIST Tools, section 3.
 
 ## 2. PHY training block (ow_trn_top)
