@@ -77,5 +77,5 @@ check     Review rows without their test      Rows T18 (the proof of the epoch f
 check     Accuracy over 100 skew sets         ``make trn-full`` ran the 100 skew sets with no miss on the RTL of an earlier commit, before the last changes of the code channel, the tracker and the sequencer. On the final RTL sets 1 to 24 were run again and pass. The other 76 were not run again.
 check     Coverage of the training block      ``make coverage`` runs the BIST's lists only. Line and branch coverage of the training block is not measured in CI. The unit testbenches of ow_trn_cmd and ow_trn_track measured 100% and 91% line coverage of their units, the tracker before its last changes.
 check     Proofs of the training block        The ownership, tag queue, epoch filter and code range properties are concurrent assertions in the bound checkers, run in every simulation. No SymbiYosys proof of the training block exists yet.
-check     Layout of the training block        Only ``make synth-trn`` was run (126,979 cells). The block is larger than 40,000 cells, so its layout would run unit by unit. ``make pnr`` and the gate-level run do not cover it.
+check     Layout of the training block        Only ``make synth-trn`` was run (127,611 cells). The block is larger than 40,000 cells, so its layout would run unit by unit. ``make pnr`` and the gate-level run do not cover it.
 ========  ==================================  ==================================================
