@@ -1181,6 +1181,51 @@ def share_windows(env, label, window=4096, step=512):
         env.fail(f"{label}: BIST share {low:.4f} to {high:.4f} outside 11.5% to 13.5%")
 
 
+async def start_share(dut, seed):
+    """Env with window 1 open to the BIST, the other windows closed."""
+    env = Env(dut, seed=seed)
+    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    return env
+
+
+def bist_full_rate(env, read_only=True):
+    env.bist.target = (1, 0, 1000)
+    env.bist.read_only = read_only
+    env.bist.rate = 1.0
+
+
+def single_beat_generator(env, rng, skip, master=None, limit=16):
+    """One-beat bursts to fresh rows, none of kind skip, at most limit outstanding."""
+    def generator(kind):
+        if kind == skip or (master is not None and master.outstanding >= limit):
+            return None
+        return burst(rng.randrange(16), address(0, env.unique_row()), 0)
+    return generator
+
+
+async def hold_after_first_beat(env, master, length, cycles):
+    """One write whose W stops after its first beat."""
+    master.writes_planned = [burst(3, address(0, 3000), length)]
+    await env.run(1)
+    master.w_rate = 0.0
+    await env.run(cycles)
+
+
+async def bist_grants(env, channel, cycles, label, low=None, high=None, reason=""):
+    """BIST at full rate, reads only for channel r, and its requests granted on that
+    channel over cycles, failed outside low to high."""
+    what = "reads" if channel == "r" else "writes"
+    bist_full_rate(env, read_only=channel == "r")
+    start = env.cycle
+    await env.run(cycles)
+    count = bist_accepted(env, channel, start, env.cycle)
+    env.dut._log.info("%s: %d BIST %s granted in %d cycles", label, count, what, cycles)
+    if low is not None and count < low:
+        env.fail(f"only {count} BIST {what} granted {reason}")
+    if high is not None and count > high:
+        env.fail(f"{count} BIST {what} granted {reason}")
+
+
 async def saturate(env, label, stalls, cycles, ids=16):
     rng = random.Random(env.seed + 3)
 
@@ -1234,8 +1279,7 @@ async def share_unlimited_queue(dut):
 @cocotb.test()
 async def share_untaken_responses(dut):
     """An initiator that leaves R untaken at its ID limit does not starve BIST writes."""
-    env = Env(dut, seed=43)
-    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env = await start_share(dut, 43)
     env.ctrl.latency = (4, 20)
     env.ctrl.queue_limit = 1 << 30
     master = env.masters[0]
@@ -1244,15 +1288,9 @@ async def share_untaken_responses(dut):
     await env.run(400)
     if master.ar_current is None:
         env.fail("read port not held at its ID limit")
-    env.bist.target = (1, 0, 1000)
-    env.bist.read_only = False
-    env.bist.rate = 1.0
-    start = env.cycle
-    await env.run(2000)
-    writes = bist_accepted(env, "b", start, env.cycle)
-    dut._log.info("share_untaken_responses: %d BIST writes granted in 2000 cycles", writes)
-    if writes < 500:
-        env.fail(f"only {writes} BIST writes granted with R left untaken")
+
+    await bist_grants(env, "b", 2000, "share_untaken_responses", low=500,
+                      reason="with R left untaken")
     master.ready_rate = 1.0
     await env.drain()
     env.finish("share_untaken_responses")
@@ -1293,28 +1331,19 @@ async def share_write_backpressure(dut):
 @cocotb.test()
 async def share_withheld_write_data(dut):
     """A port that holds back W of a granted write does not starve BIST reads."""
-    env = Env(dut, seed=45)
-    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env = await start_share(dut, 45)
     env.ctrl.latency = (4, 20)
     rng = random.Random(env.seed + 5)
     slow, fast = env.masters
     fast.generator = write_generator(env, fast, rng)
+
     # The first beat only, so the granted first fragment owes its second
-    slow.writes_planned = [burst(3, address(0, 3000), 15)]
-    await env.run(1)
-    slow.w_rate = 0.0
-    await env.run(400)
+    await hold_after_first_beat(env, slow, 15, 400)
     if not slow.w_bursts:
         env.fail("held write finished before the measurement")
-    env.bist.target = (1, 0, 1000)
-    env.bist.read_only = True
-    env.bist.rate = 1.0
-    start = env.cycle
-    await env.run(2000)
-    reads = bist_accepted(env, "r", start, env.cycle)
-    dut._log.info("share_withheld_write_data: %d BIST reads granted in 2000 cycles", reads)
-    if reads < 500:
-        env.fail(f"only {reads} BIST reads granted with W held back")
+
+    await bist_grants(env, "r", 2000, "share_withheld_write_data", low=500,
+                      reason="with W held back")
     slow.w_rate = 1.0
     await env.drain()
     env.finish("share_withheld_write_data")
@@ -1323,34 +1352,19 @@ async def share_withheld_write_data(dut):
 @cocotb.test()
 async def share_withheld_stage_full(dut):
     """Held back W at the head of the write order does not starve BIST reads through AW."""
-    env = Env(dut, seed=47)
-    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env = await start_share(dut, 47)
     env.ctrl.latency = (20, 20)
     env.ctrl.aw_after_w = True
     rng = random.Random(env.seed + 5)
     slow, fast = env.masters
-    slow.writes_planned = [burst(3, address(0, 3000), 1)]
-    await env.run(1)
-    slow.w_rate = 0.0
-    await env.run(100)
+    await hold_after_first_beat(env, slow, 1, 100)
     if not env.ctrl.aw_order:
         env.fail("held write not taken by the controller")
 
-    def generator(kind):
-        if kind == "read":
-            return None
-        return burst(rng.randrange(16), address(0, env.unique_row()), 0)
-    fast.generator = generator
+    fast.generator = single_beat_generator(env, rng, "read")
     await env.run(300)
-    env.bist.target = (1, 0, 1000)
-    env.bist.read_only = True
-    env.bist.rate = 1.0
-    start = env.cycle
-    await env.run(2000)
-    reads = bist_accepted(env, "r", start, env.cycle)
-    dut._log.info("share_withheld_stage_full: %d BIST reads granted in 2000 cycles", reads)
-    if reads < 500:
-        env.fail(f"only {reads} BIST reads granted with W held back behind a full AW stage")
+    await bist_grants(env, "r", 2000, "share_withheld_stage_full", low=500,
+                      reason="with W held back behind a full AW stage")
     slow.w_rate = 1.0
     await env.drain()
     env.finish("share_withheld_stage_full")
@@ -1359,8 +1373,7 @@ async def share_withheld_stage_full(dut):
 @cocotb.test()
 async def share_untaken_other_port(dut):
     """R left untaken at one port does not starve BIST writes through the other port's reads."""
-    env = Env(dut, seed=48)
-    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env = await start_share(dut, 48)
     env.ctrl.latency = (20, 60)
     env.ctrl.queue_limit = 32
     rng = random.Random(env.seed + 5)
@@ -1369,21 +1382,10 @@ async def share_untaken_other_port(dut):
     stalled.reads_planned = [burst(1, address(0, 2000 + k), 1) for k in range(8)]
     await env.run(200)
 
-    def generator(kind):
-        if kind == "write":
-            return None
-        return burst(rng.randrange(16), address(0, env.unique_row()), 0)
-    busy.generator = generator
+    busy.generator = single_beat_generator(env, rng, "write")
     await env.run(400)
-    env.bist.target = (1, 0, 1000)
-    env.bist.read_only = False
-    env.bist.rate = 1.0
-    start = env.cycle
-    await env.run(2000)
-    writes = bist_accepted(env, "b", start, env.cycle)
-    dut._log.info("share_untaken_other_port: %d BIST writes granted in 2000 cycles", writes)
-    if writes < 500:
-        env.fail(f"only {writes} BIST writes granted with R left untaken at the other port")
+    await bist_grants(env, "b", 2000, "share_untaken_other_port", low=500,
+                      reason="with R left untaken at the other port")
     stalled.ready_rate = 1.0
     await env.drain()
     env.finish("share_untaken_other_port")
@@ -1392,8 +1394,7 @@ async def share_untaken_other_port(dut):
 @cocotb.test()
 async def share_limit_first_beat(dut):
     """A write head at its ID limit with its first W beat in the port holds back the refill."""
-    env = Env(dut, seed=49)
-    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env = await start_share(dut, 49)
     env.ctrl.latency = (1500, 1500)
     env.ctrl.queue_limit = 1 << 30
     master = env.masters[0]
@@ -1407,16 +1408,10 @@ async def share_limit_first_beat(dut):
         await env.run(1)
     if not (master.w_bursts and master.w_bursts[0] is last and master.w_beat == 1):
         env.fail("last write not held after its first W beat")
-    env.bist.target = (1, 0, 1000)
-    env.bist.read_only = True
-    env.bist.rate = 1.0
-    start = env.cycle
-    await env.run(600)
-    reads = bist_accepted(env, "r", start, env.cycle)
-    dut._log.info("share_limit_first_beat: %d BIST reads granted in 600 cycles", reads)
+
     # The bucket holds at most eight tokens, and no data beat refills it
-    if reads > 8:
-        env.fail(f"{reads} BIST reads granted while the head waited for B of its ID")
+    await bist_grants(env, "r", 600, "share_limit_first_beat", high=8,
+                      reason="while the head waited for B of its ID")
     master.w_rate = 1.0
     await env.drain()
     env.finish("share_limit_first_beat")
@@ -1425,8 +1420,7 @@ async def share_limit_first_beat(dut):
 @cocotb.test()
 async def share_local_waiting(dut):
     """Refused reads queued behind a slow controller read of their ID hold back the refill."""
-    env = Env(dut, seed=46)
-    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env = await start_share(dut, 46)
     env.ctrl.latency = (900, 900)
     env.ctrl.queue_limit = 1 << 30
     master = env.masters[0]
@@ -1435,16 +1429,10 @@ async def share_local_waiting(dut):
     await env.run(100)
     if master.ar_current is None:
         env.fail("refused read not held behind a full local responder")
-    env.bist.target = (1, 0, 1000)
-    env.bist.read_only = True
-    env.bist.rate = 1.0
-    start = env.cycle
-    await env.run(600)
-    reads = bist_accepted(env, "r", start, env.cycle)
-    dut._log.info("share_local_waiting: %d BIST reads granted in 600 cycles", reads)
+
     # The bucket holds at most eight tokens, and no data beat refills it
-    if reads > 8:
-        env.fail(f"{reads} BIST reads granted while the refused reads waited")
+    await bist_grants(env, "r", 600, "share_local_waiting", high=8,
+                      reason="while the refused reads waited")
     await env.drain()
     env.finish("share_local_waiting")
 
@@ -1512,22 +1500,14 @@ def stage_refill_setup(env, seed):
     env.ctrl.ready_rate.update({"aw": 0.25})
     rng = random.Random(seed)
     cpu = env.masters[1]
-
-    def generator(kind):
-        if kind == "read" or cpu.outstanding >= 16:
-            return None
-        return burst(rng.randrange(16), address(0, env.unique_row()), 0)
-    cpu.generator = generator
-    env.bist.target = (1, 0, 1000)
-    env.bist.read_only = True
-    env.bist.rate = 1.0
+    cpu.generator = single_beat_generator(env, rng, "read", master=cpu)
+    bist_full_rate(env)
 
 
 @cocotb.test()
 async def share_worder_sent(dut):
     """W beats due next that are already in the port are not held back by TM."""
-    env = Env(dut, seed=71)
-    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env = await start_share(dut, 71)
     stage_refill_setup(env, 5)
     tm = env.masters[0]
 
@@ -1544,8 +1524,7 @@ async def share_worder_sent(dut):
 @cocotb.test()
 async def share_worder_newer_head(dut):
     """A newer TM write head without its beat does not hold back the W beats due next."""
-    env = Env(dut, seed=72)
-    await env.start(windows=[None, Window(1, 0, 1000), None, None])
+    env = await start_share(dut, 72)
     stage_refill_setup(env, 6)
     tm = env.masters[0]
     episode = {}
