@@ -872,6 +872,22 @@ async def commit(bench, windows, changed, new, release_drain=False):
     dut.window_new.value = 0
 
 
+async def start_case(bench, windows, program, cfg):
+    """A fresh case of a looped test, started with its own window set."""
+    dut = bench.dut
+    bench.steps = []
+    bench.events = []
+    await FallingEdge(dut.clk)
+    dut.windows.value = pack_windows(windows)
+    await bench.load(program, cfg)
+    await bench.pulse("cmd_start")
+
+
+async def wait_steps(bench, count):
+    while len(bench.steps) < count:
+        await FallingEdge(bench.dut.clk)
+
+
 async def wait_state(bench, state, limit=200):
     for _ in range(limit):
         await FallingEdge(bench.dut.clk)
@@ -936,13 +952,8 @@ async def window_change_same_cycle(dut):
     ranges = [span(col=(0, 7), row=(10, 10))]
     program = [wm.element(0, [(1, 0)]), wm.end()]
     for new_set, changed, new in ((removed, 0b0001, 0b0000), (narrowed, 0b0001, 0b0001)):
-        bench.steps = []
-        bench.events = []
-        await FallingEdge(dut.clk)
-        dut.windows.value = pack_windows(windows)
         cfg = small_config(ranges, wm.MODE_ONLINE, windows)
-        await bench.load(program, cfg)
-        await bench.pulse("cmd_start")
+        await start_case(bench, windows, program, cfg)
         await wait_state(bench, ST_ACTIVE)
         dut.drain_busy.value = 1
         for _ in range(12):
@@ -979,12 +990,7 @@ async def window_recheck_before_start(dut):
         ("removed", [NO_WINDOW] * 4, 0b0001, 0b0000, ERR_WINDOW),
     ]
     for label, new_set, changed, new, error in cases:
-        bench.steps = []
-        bench.events = []
-        await FallingEdge(dut.clk)
-        dut.windows.value = pack_windows(windows)
-        await bench.load(program, cfg)
-        await bench.pulse("cmd_start")
+        await start_case(bench, windows, program, cfg)
         await wait_state(bench, ST_ACTIVE)
         dut.drain_busy.value = 1
         for _ in range(8):
@@ -1042,17 +1048,11 @@ async def diagnostic_windows(dut):
     bench = await bench_up(dut, 115, ready_chance=0.9)
     windows = [(1, 0, 0, 10), (1, 1, 100, 200), NO_WINDOW, NO_WINDOW]
     for ops in ([(0, 0)], [(0, 0), (1, 1)]):
-        bench.steps = []
-        bench.events = []
-        await FallingEdge(dut.clk)
-        dut.windows.value = pack_windows(windows)
         cfg = small_config([span(col=(0, 2), row=(120, 121), rank=(1, 1))],
                            wm.MODE_DIAG, windows, diag_index=5)
         program = [wm.end()] * 5 + [wm.element(0, ops), wm.end()]
-        await bench.load(program, cfg)
-        await bench.pulse("cmd_start")
-        while len(bench.steps) < 6 * 5:
-            await FallingEdge(dut.clk)
+        await start_case(bench, windows, program, cfg)
+        await wait_steps(bench, 6 * 5)
         await commit(bench, [(1, 0, 0, 20)] + windows[1:], 0b0001, 0b0001)
         for _ in range(10):
             await FallingEdge(dut.clk)
@@ -1118,15 +1118,9 @@ async def window_added_before_start(dut):
     ranges = [span(col=(0, 63)), span(col=(0, 3), row=(50, 50), rank=(1, 1))]
     program = [wm.element(0, [(0, 0)]), wm.element(1, [(1, 0)]), wm.end()]
     for commit_window in (False, True):
-        bench.steps = []
-        bench.events = []
-        await FallingEdge(dut.clk)
-        dut.windows.value = pack_windows(windows)
         cfg = small_config(ranges, wm.MODE_ONLINE, windows)
-        await bench.load(program, cfg)
-        await bench.pulse("cmd_start")
-        while len(bench.steps) < 8:
-            await FallingEdge(dut.clk)
+        await start_case(bench, windows, program, cfg)
+        await wait_steps(bench, 8)
         if commit_window:
             await commit(bench, added, 0b0000, 0b0010)
         state = await bench.wait_final()
@@ -1356,6 +1350,40 @@ async def wait_engine_idle(bench, limit=200):
     raise AssertionError("engine not idle within %d cycles" % limit)
 
 
+async def hold_in_pause(bench, in_use, label):
+    """Eight steps, then the pause counts with in_use and windows_busy as given."""
+    dut = bench.dut
+    await wait_steps(bench, 8)
+    await wait_engine_idle(bench)
+    for _ in range(PAUSE_COUNTED):
+        await FallingEdge(dut.clk)
+    assert len(bench.steps) == 8, "%s: step during the pause" % label
+    assert int(dut.in_use.value) == in_use, "%s: in use %x during the pause" % (
+        label, int(dut.in_use.value))
+    assert int(dut.windows_busy.value) == in_use, "%s: busy %x during the pause" % (
+        label, int(dut.windows_busy.value))
+
+
+def check_change_stop(bench, state, index, label):
+    dut = bench.dut
+    assert state == ST_PROG_ERROR, "%s: state %d" % (label, state)
+    assert int(dut.error.value) == ERR_WINDOW_CHANGE, "%s: error %d" % (
+        label, int(dut.error.value))
+    assert int(dut.error_index.value) == index, "%s: index %d" % (
+        label, int(dut.error_index.value))
+
+
+def check_fenced_commit(bench, state, program, cfg, ranges, new_set, shrunk, label):
+    """A shrunk set ends the run with ERROR 5 at the element after the pause,
+    any other set lets it run to the end."""
+    if new_set is shrunk:
+        first = wm.run_program([program[0], wm.end()], cfg).steps
+        bench.check_outcome(state, wm.Outcome(first, ERR_WINDOW, len(program) - 2), label)
+    else:
+        after = small_config(ranges, wm.MODE_ONLINE, new_set)
+        bench.check_outcome(state, wm.run_program(program, after), label)
+
+
 @cocotb.test()
 async def window_use_ends_at_pause(dut):
     """A pause after a writing element is a fenced pass boundary, so the
@@ -1375,44 +1403,20 @@ async def window_use_ends_at_pause(dut):
         ("read-only", [(0, 0)], widened, [PAUSE_COUNTED // 2, PAUSE_CYCLES]),
     ]
     for label, ops, new_set, pauses in cases:
-        bench.steps = []
-        bench.events = []
-        await FallingEdge(dut.clk)
-        dut.windows.value = pack_windows(windows)
         cfg = small_config(ranges, wm.MODE_ONLINE, windows)
         program = ([wm.element(0, ops)] + [wm.pause(cycles) for cycles in pauses]
                    + [wm.element(0, [(0, 0)]), wm.end()])
-        last = len(program) - 2
-        await bench.load(program, cfg)
-        await bench.pulse("cmd_start")
-        while len(bench.steps) < 8:
-            await FallingEdge(dut.clk)
-        await wait_engine_idle(bench)
-        for _ in range(PAUSE_COUNTED):
-            await FallingEdge(dut.clk)
-        assert len(bench.steps) == 8, "%s: step during the pause" % label
+        await start_case(bench, windows, program, cfg)
         writes = any(write for write, _ in ops)
-        in_use = 0 if writes else 0b0001
-        assert int(dut.in_use.value) == in_use, "%s: in use %x during the pause" % (
-            label, int(dut.in_use.value))
-        assert int(dut.windows_busy.value) == in_use, "%s: busy %x during the pause" % (
-            label, int(dut.windows_busy.value))
+        await hold_in_pause(bench, 0 if writes else 0b0001, label)
 
         await commit(bench, new_set, 0b0001, 0b0001)
         state = await bench.wait_final(limit=2 * PAUSE_CYCLES)
         if not writes:
-            assert state == ST_PROG_ERROR, "%s: state %d" % (label, state)
-            assert int(dut.error.value) == ERR_WINDOW_CHANGE, "%s: error %d" % (
-                label, int(dut.error.value))
-            assert int(dut.error_index.value) == last - 1, "%s: index %d" % (
-                label, int(dut.error_index.value))
+            check_change_stop(bench, state, len(program) - 3, label)
             compare_steps(bench.steps, wm.run_program(program, cfg).steps[:8], label)
-        elif new_set is shrunk:
-            first = wm.run_program([program[0], wm.end()], cfg).steps
-            bench.check_outcome(state, wm.Outcome(first, ERR_WINDOW, last), label)
         else:
-            after = small_config(ranges, wm.MODE_ONLINE, new_set)
-            bench.check_outcome(state, wm.run_program(program, after), label)
+            check_fenced_commit(bench, state, program, cfg, ranges, new_set, shrunk, label)
 
 
 # ============================================================================
@@ -1430,8 +1434,7 @@ async def offline_window_change(dut):
     program = [wm.element(0, [(1, 0)]), wm.element(0, [(0, 0)]), wm.end()]
     await bench.load(program, cfg)
     await bench.pulse("cmd_start")
-    while len(bench.steps) < 30:
-        await FallingEdge(dut.clk)
+    await wait_steps(bench, 30)
     assert int(dut.in_use.value) == 0b0001
     await commit(bench, grown, 0b0001, 0b0001)
     for _ in range(5):
@@ -1460,23 +1463,13 @@ async def window_use_read_only_boundary(dut):
                          wm.element(1, [(0, 0)]), wm.end()], 2),
     ]
     for label, program, index in cases:
-        bench.steps = []
-        bench.events = []
-        await FallingEdge(dut.clk)
-        dut.windows.value = pack_windows(windows)
         cfg = small_config(ranges, wm.MODE_ONLINE, windows)
-        await bench.load(program, cfg)
-        await bench.pulse("cmd_start")
-        while len(bench.steps) < 4 + 10:
-            await FallingEdge(dut.clk)
+        await start_case(bench, windows, program, cfg)
+        await wait_steps(bench, 4 + 10)
         assert int(dut.in_use.value) == 0b0011, "%s: in use %x" % (label, int(dut.in_use.value))
         await commit(bench, widened, 0b0001, 0b0001)
         state = await bench.wait_final()
-        assert state == ST_PROG_ERROR, "%s: state %d" % (label, state)
-        assert int(dut.error.value) == ERR_WINDOW_CHANGE, "%s: error %d" % (
-            label, int(dut.error.value))
-        assert int(dut.error_index.value) == index, "%s: index %d" % (
-            label, int(dut.error_index.value))
+        check_change_stop(bench, state, index, label)
         expected = wm.run_program(program, cfg).steps
         compare_steps(bench.steps, expected[:len(bench.steps)], label)
 
@@ -1506,43 +1499,19 @@ async def window_use_pause_before_write(dut):
         ("first pause", widened, [PAUSE_CYCLES, PAUSE_COUNTED // 2], 1),
     ]
     for label, new_set, pauses, stop_index in cases:
-        bench.steps = []
-        bench.events = []
-        await FallingEdge(dut.clk)
-        dut.windows.value = pack_windows(windows)
         cfg = small_config(ranges, wm.MODE_ONLINE, windows)
         program = ([wm.element(0, [(0, 0)])] + [wm.pause(cycles) for cycles in pauses]
                    + [wm.element(0, [(1, 0)]), wm.end()])
-        last = len(program) - 2
-        await bench.load(program, cfg)
-        await bench.pulse("cmd_start")
-        while len(bench.steps) < 8:
-            await FallingEdge(dut.clk)
-        await wait_engine_idle(bench)
-        for _ in range(PAUSE_COUNTED):
-            await FallingEdge(dut.clk)
-        assert len(bench.steps) == 8, "%s: step during the pause" % label
-        in_use = 0b0001 if stop_index is not None else 0
-        assert int(dut.in_use.value) == in_use, "%s: in use %x during the pause" % (
-            label, int(dut.in_use.value))
-        assert int(dut.windows_busy.value) == in_use, "%s: busy %x during the pause" % (
-            label, int(dut.windows_busy.value))
+        await start_case(bench, windows, program, cfg)
+        await hold_in_pause(bench, 0b0001 if stop_index is not None else 0, label)
 
         await commit(bench, new_set, 0b0001, 0b0001)
         state = await bench.wait_final(limit=2 * PAUSE_CYCLES)
         if stop_index is not None:
-            assert state == ST_PROG_ERROR, "%s: state %d" % (label, state)
-            assert int(dut.error.value) == ERR_WINDOW_CHANGE, "%s: error %d" % (
-                label, int(dut.error.value))
-            assert int(dut.error_index.value) == stop_index, "%s: index %d" % (
-                label, int(dut.error_index.value))
+            check_change_stop(bench, state, stop_index, label)
             compare_steps(bench.steps, wm.run_program(program, cfg).steps[:8], label)
-        elif new_set is shrunk:
-            first = wm.run_program([program[0], wm.end()], cfg).steps
-            bench.check_outcome(state, wm.Outcome(first, ERR_WINDOW, last), label)
         else:
-            after = small_config(ranges, wm.MODE_ONLINE, new_set)
-            bench.check_outcome(state, wm.run_program(program, after), label)
+            check_fenced_commit(bench, state, program, cfg, ranges, new_set, shrunk, label)
 
 
 # The first step after a pause is presented two cycles after the last
