@@ -958,6 +958,42 @@ class WindowCheck:
         await self.env.run(2)
         self.env.model.latched_rank = None
 
+    async def select(self, rank):
+        """Points the window at a rank and returns the bytes it tracks."""
+        self.env.dut.window_rank.value = rank
+        self.env.model.window_rank = rank
+        await self.settle()
+        return self.byte_ok(rank)
+
+    async def decide(self, rank, left_pass, right_pass, label):
+        """Window result of both probes, with the decided codes checked
+        against the model. Returns the decided codes seen and the model's."""
+        env = self.env
+        dut = env.dut
+
+        def result(inputs):
+            if env.cycle == result_at:
+                dut.window_result.value = 1
+                dut.window_left_pass.value = pack(left_pass, 1)
+                dut.window_right_pass.value = pack(right_pass, 1)
+            else:
+                dut.window_result.value = 0
+
+        result_at = env.cycle + 1
+        decided = env.model.decide(rank, left_pass, right_pass)
+        await env.run(2, result)
+        seen = unpack(int(dut.window_decided.value), 7, BYTES)
+        if seen != decided:
+            env.error(f"{label}: decided {seen}, model {decided}")
+        return seen, decided
+
+    async def restore(self, rank, codes):
+        """Restore of the decided centers, then the window closes."""
+        for byte in range(BYTES):
+            self.env.push_code(rank, CODE_WR_DQ, byte, codes[byte], "restore")
+        await self.env.run(BYTES + 2)
+        await self.close()
+
     def outputs(self, rank):
         env = self.env
         dut = env.dut
@@ -1009,10 +1045,7 @@ async def test_window(dut):
     decisions = collapses = probe_valued = late = 0
     for round_index in range(60):
         rank = rng.choice((0, 1))
-        dut.window_rank.value = rank
-        model.window_rank = rank
-        await check.settle()
-        byte_ok = check.byte_ok(rank)
+        byte_ok = await check.select(rank)
 
         # An override presented before the window opens and still waiting for
         # the PHY is counted in the latched centers
@@ -1041,30 +1074,15 @@ async def test_window(dut):
         if round_index % 7 == 3:
             left_pass = [not byte_ok[byte] for byte in range(BYTES)]
 
-        def result(inputs):
-            if env.cycle == result_at:
-                dut.window_result.value = 1
-                dut.window_left_pass.value = pack(left_pass, 1)
-                dut.window_right_pass.value = pack(right_pass, 1)
-            else:
-                dut.window_result.value = 0
-
-        result_at = env.cycle + 1
-        decided = model.decide(rank, left_pass, right_pass)
-        await env.run(2, result)
+        _, decided = await check.decide(rank, left_pass, right_pass,
+                                        f"round {round_index} rank {rank}")
         env.inputs["track_lock"] = 0
-        seen = unpack(int(dut.window_decided.value), 7, BYTES)
-        if seen != decided:
-            env.error(f"round {round_index} rank {rank}: decided {seen}, model {decided}")
         decisions += 1
         collapses += sum(1 for byte in range(BYTES) if byte_ok[byte] and not left_pass[byte]
                          and not right_pass[byte])
 
         # Restore of the decided centers, then now and then an override
-        for byte in range(BYTES):
-            env.push_code(rank, CODE_WR_DQ, byte, decided[byte], "restore")
-        await env.run(BYTES + 2)
-        await check.close()
+        await check.restore(rank, decided)
         if round_index % 5 == 4:
             byte = rng.randrange(BYTES)
             value = rng.randint(10, 110)
@@ -1091,10 +1109,7 @@ async def test_window(dut):
 
     # Locked rank: no byte is tracked
     env.inputs["track_lock"] = 0b0001
-    dut.window_rank.value = 0
-    model.window_rank = 0
-    await check.settle()
-    check.byte_ok(0)
+    await check.select(0)
 
     collapse_flags = int(dut.collapse.value)
     dut._log.info("%d decisions, %d collapse pulses, collapse flags %#x, %d probe- or "
@@ -1120,48 +1135,37 @@ async def load_write_codes(env, rank, value):
 
 async def window_round(env, check, rank, left_pass, right_pass):
     """One window of a rank: latch, probes, decision, restore and close."""
-    dut = env.dut
-    model = env.model
-    dut.window_rank.value = rank
-    model.window_rank = rank
-    await check.settle()
-    check.byte_ok(rank)
+    await check.select(rank)
     await check.open(rank)
-    _, left, right = model.latched
+    _, left, right = env.model.latched
     for probe in (left, right):
         for byte in range(BYTES):
             env.push_code(rank, CODE_WR_DQ, byte, probe[byte], "probe")
         await env.run(BYTES + 2)
-
-    def result(inputs):
-        if env.cycle == result_at:
-            dut.window_result.value = 1
-            dut.window_left_pass.value = pack(left_pass, 1)
-            dut.window_right_pass.value = pack(right_pass, 1)
-        else:
-            dut.window_result.value = 0
-
-    result_at = env.cycle + 1
-    decided = model.decide(rank, left_pass, right_pass)
-    await env.run(2, result)
-    seen = unpack(int(dut.window_decided.value), 7, BYTES)
-    if seen != decided:
-        env.error(f"rank {rank}: decided {seen}, model {decided}")
-    for byte in range(BYTES):
-        env.push_code(rank, CODE_WR_DQ, byte, decided[byte], "restore")
-    await env.run(BYTES + 2)
-    await check.close()
+    seen, decided = await check.decide(rank, left_pass, right_pass, f"rank {rank}")
+    await check.restore(rank, decided)
     return seen
+
+
+def window_codes(dut):
+    """Center and probes that the window shows."""
+    return (unpack(int(dut.window_center.value), 7, BYTES),
+            unpack(int(dut.window_probe_left.value), 7, BYTES),
+            unpack(int(dut.window_probe_right.value), 7, BYTES))
+
+
+async def write_bench(dut, seed, **options):
+    """Tracker with reads off, for write windows only."""
+    env = TrackEnv(dut, random.Random(seed), track_guard=1, write_min_width=16, **options)
+    await env.start()
+    env.read_rate = 0.0
+    return env, WindowCheck(env)
 
 
 @cocotb.test()
 async def test_late_dq_override(dut):
     """An override still waiting for the PHY when a window opens is in its centers."""
-    rng = random.Random(1806)
-    env = TrackEnv(dut, rng, track_guard=1, write_min_width=16)
-    await env.start()
-    env.read_rate = 0.0
-    check = WindowCheck(env)
+    env, check = await write_bench(dut, 1806)
     await load_write_codes(env, 0, 60)
 
     # Byte 4 from 60 to 62, presented before the window opens and taken by
@@ -1173,9 +1177,7 @@ async def test_late_dq_override(dut):
         env.push_code(0, CODE_WR_DQ, byte, expected, "override", delay=delay + 5)
         await env.run(2)
         decided = await window_round(env, check, 0, passing, passing)
-        center, left, right = (unpack(int(dut.window_center.value), 7, BYTES),
-                               unpack(int(dut.window_probe_left.value), 7, BYTES),
-                               unpack(int(dut.window_probe_right.value), 7, BYTES))
+        center, left, right = window_codes(dut)
         if (center[byte], left[byte], right[byte], decided[byte]) != \
                 (expected, expected - 7, expected + 7, expected):
             env.error(f"override {expected} {delay} cycles late: center {center[byte]}, probes "
@@ -1188,11 +1190,7 @@ async def test_late_dq_override(dut):
 @cocotb.test()
 async def test_dq_override_value(dut):
     """Overrides equal to a probe or to the center are taken as overrides."""
-    rng = random.Random(1807)
-    env = TrackEnv(dut, rng, track_guard=1, write_min_width=16, write_limit=2)
-    await env.start()
-    env.read_rate = 0.0
-    check = WindowCheck(env)
+    env, check = await write_bench(dut, 1807, write_limit=2)
     await load_write_codes(env, 0, 60)
     passing = [True] * BYTES
 
@@ -1204,8 +1202,7 @@ async def test_dq_override_value(dut):
     decided = await window_round(env, check, 0, passing, passing)
     if (decided[2], decided[5]) != (67, 53):
         env.error(f"overrides of 67 and 53 decided as {decided[2]} and {decided[5]}")
-    left = unpack(int(dut.window_probe_left.value), 7, BYTES)
-    right = unpack(int(dut.window_probe_right.value), 7, BYTES)
+    _, left, right = window_codes(dut)
     if (left[2], right[2], left[5], right[5]) != (60, 74, 46, 60):
         env.error(f"probes {left[2]} {right[2]} and {left[5]} {right[5]} around the overrides")
 
@@ -1234,11 +1231,7 @@ async def test_dq_override_value(dut):
 async def test_late_run_dq(dut):
     """Sweep codes of a run that reach the PHY after TRAINING clears set the
     center and the trained value, as the master copy shows them."""
-    rng = random.Random(1808)
-    env = TrackEnv(dut, rng, track_guard=1, write_min_width=16, write_limit=1)
-    await env.start()
-    env.read_rate = 0.0
-    check = WindowCheck(env)
+    env, check = await write_bench(dut, 1808, write_limit=1)
     passing = [True] * BYTES
 
     async def end_run(trackable):
@@ -1267,9 +1260,7 @@ async def test_late_run_dq(dut):
     env.inputs["trackable"] = 0b0001
     await env.run(4, load)
     decided = await window_round(env, check, 0, passing, passing)
-    center = unpack(int(dut.window_center.value), 7, BYTES)
-    left = unpack(int(dut.window_probe_left.value), 7, BYTES)
-    right = unpack(int(dut.window_probe_right.value), 7, BYTES)
+    center, left, right = window_codes(dut)
     for byte in (7, 8):
         if (center[byte], left[byte], right[byte], decided[byte]) != (124, 117, 127, 124):
             env.error(f"byte {byte} after a late code of 124: center {center[byte]}, probes "
@@ -1284,7 +1275,7 @@ async def test_late_run_dq(dut):
     await env.run(30)
     left_fails = [byte != 3 for byte in range(BYTES)]
     decided = await window_round(env, check, 0, left_fails, passing)
-    center = unpack(int(dut.window_center.value), 7, BYTES)
+    center = window_codes(dut)[0]
     if (center[3], decided[3]) != (100, 101):
         env.error(f"byte 3 after a late code of 100: center {center[3]}, decided {decided[3]}")
 
@@ -1294,7 +1285,7 @@ async def test_late_run_dq(dut):
     env.push_code(0, CODE_WR_DQ, 5, 90, "sweep", delay=12)
     await end_run(trackable=True)
     decided = await window_round(env, check, 0, passing, passing)
-    center = unpack(int(dut.window_center.value), 7, BYTES)
+    center = window_codes(dut)[0]
     if (center[5], decided[5]) != (90, 90):
         env.error(f"byte 5 with a code of 90 waiting at the window: center {center[5]}, "
                   f"decided {decided[5]}")
