@@ -465,9 +465,11 @@ def looped_march(count, fast=FAST_ROW):
 
 
 async def setup_online(bench, windows, first_row, last_row, program, share=SHARE_FAST, mode=MODE_ONLINE,
-                       faults=(), diag=0, columns=3, banks=0):
+                       faults=(), diag=0, columns=3, banks=0, second_range=None):
     """Configuration before any window (MAP is locked once one is valid), windows, SHARE and the model."""
     cfg = bench.online_config(first_row, last_row, windows, mode=mode, columns=columns, banks=banks)
+    if second_range is not None:
+        cfg.ranges[1] = second_range
     cfg.diag = diag
     await bench.env.configure(cfg)
     await bench.env.load_program(program)
@@ -1910,6 +1912,19 @@ PAUSE_WAIT  = 200
 OTHER_ROWS  = (200, 215)
 
 
+async def commit_window_0(bench, window):
+    """Window 0 changed and committed. Returns the commit's controller cycle and STATUS six cycles later."""
+    await bench.window(0, *window)
+    await bench.commit()
+    commit_cycle = bench.env.ctrl.cycle
+    await ClockCycles(bench.dut.clk, 6)
+    return commit_cycle, await bench.status()
+
+
+def expect_done(bench, final, what):
+    bench.expect((final.state, final.error) == (STATE_DONE, 0), f"{what}: run ended {final}, expected done")
+
+
 class BistResponses:
     """Count and cycle of the BIST responses taken from the controller."""
 
@@ -1959,11 +1974,7 @@ async def pause_commit_case(dut, seed, new_window, shrunk, before_ops=("w0,r0",)
     last_response = responses.last
     await ClockCycles(dut.clk, PAUSE_WAIT)
     before = await bench.status()
-    await bench.window(0, *new_window)
-    await bench.commit()
-    commit_cycle = env.ctrl.cycle
-    await ClockCycles(dut.clk, 6)
-    after = await bench.status()
+    commit_cycle, after = await commit_window_0(bench, new_window)
     final = await env.wait_final(RUN_LIMIT)
     irq_status = await bench.read(IRQ_STATUS)
     log.info(f"{what}: last response of element 0 at cycle {last_response}, commit at {commit_cycle}, STATUS "
@@ -1982,7 +1993,7 @@ async def pause_commit_case(dut, seed, new_window, shrunk, before_ops=("w0,r0",)
         bench.expect(responses.count == first_count, f"{what}: {responses.count} BIST responses, expected the "
                      f"{first_count} before the pause alone")
     else:
-        bench.expect((final.state, final.error) == (STATE_DONE, 0), f"{what}: run ended {final}, expected done")
+        expect_done(bench, final, what)
         bench.expect(responses.count == first_count + second_count, f"{what}: {responses.count} BIST responses, "
                      f"expected {first_count + second_count}")
     bench.expect(not irq_status & IRQ_FATAL, f"{what}: IRQ FATAL, {final}")
@@ -2017,31 +2028,21 @@ async def element_fence_commit_widened(dut):
     bench = await bring_up(dut, 43, stall=0.1)
     env = bench.env
     windows = [USE_WINDOW, (1, 0, OTHER_ROWS[0], OTHER_ROWS[1]), NO_WINDOW, NO_WINDOW]
-    cfg = bench.online_config(*USE_ROWS, windows)
-    cfg.ranges[1] = Range(Phys(0, 0, 0, OTHER_ROWS[0], 0), Phys(0, 0, 0, OTHER_ROWS[1], 7))
+    other = Range(Phys(0, 0, 0, OTHER_ROWS[0], 0), Phys(0, 0, 0, OTHER_ROWS[1], 7))
     program = [element(0, ops="w0,r0"), element(1, ops="w0,r0"), end()]
-    await env.configure(cfg)
-    await env.load_program(program)
-    await bench.windows(windows)
-    await bench.commit()
-    await bench.wait_quiet()
-    await bench.write(SHARE, SHARE_FAST)
-    bench.attach(cfg, program)
+    await setup_online(bench, windows, *USE_ROWS, program, second_range=other)
     background(bench, bursts=40)
     await start(bench)
     await bench.until(lambda: any(bench.map.decode(addr).row >= OTHER_ROWS[0]
                                   for _, _, _, addr in bench.bist_requests), 40_000, "a request of element 1")
     before = await bench.status()
-    await bench.window(0, *USE_WIDER)
-    await bench.commit()
-    await ClockCycles(dut.clk, 6)
-    after = await bench.status()
+    _, after = await commit_window_0(bench, USE_WIDER)
     final = await env.wait_final(RUN_LIMIT)
     log.info(f"{what}: STATUS 0x{before:08x} before and 0x{after:08x} after the commit, {final}")
     bench.expect(state_of(before) == STATE_RUNNING, f"{what}: STATUS 0x{before:08x} before the commit, element 1 "
                  f"should still run, so the case did not run")
     bench.expect(error_of(after) == 0, f"{what}: STATUS 0x{after:08x} after the commit")
-    bench.expect((final.state, final.error) == (STATE_DONE, 0), f"{what}: run ended {final}, expected done")
+    expect_done(bench, final, what)
     await bench.check_log(what)
     await bench.finish(what)
 
@@ -2059,17 +2060,14 @@ async def offline_commit_case(dut, seed, label, window):
     await start(bench)
     await bench.wait_state((STATE_RUNNING,))
     await bench.until(lambda: len(bench.bist_requests) >= 300, 40_000, "BIST requests of the run")
-    await bench.window(0, *window)
-    await bench.commit()
-    await ClockCycles(dut.clk, 6)
-    status = await bench.status()
+    _, status = await commit_window_0(bench, window)
     window_status = await bench.read(WINDOW_STATUS)
     final = await env.wait_final(RUN_LIMIT)
     irq_status = await bench.read(IRQ_STATUS)
     log.info(f"{what}: STATUS 0x{status:08x} and WINDOW_STATUS 0x{window_status:03x} after the commit, {final}")
     bench.expect(state_of(status) == STATE_RUNNING and error_of(status) == 0,
                  f"{what}: STATUS 0x{status:08x} after the commit, expected running")
-    bench.expect((final.state, final.error) == (STATE_DONE, 0), f"{what}: run ended {final}, expected done")
+    expect_done(bench, final, what)
     bench.expect(not irq_status & (IRQ_FATAL | IRQ_PROG_ERROR), f"{what}: IRQ_STATUS 0x{irq_status:02x}")
     await bench.check_log(what)
     await bench.finish(what)
