@@ -53,7 +53,7 @@ The rows of the training block, ``ow_trn_top``, are listed in the table below.
 Kind      Item                                Reason
 ========  ==================================  ==================================================
 test      trn_track_write                     The write sample points reach 3 taps from the moving center, against the target of 2. A window moves a byte only when one of its probes fails, and the probes sit GUARD taps inside the trained half eye, so the error grows to GUARD plus the sampling jitter and the deskew residue of the bit before the rank's next window corrects it. The test runs a fifth of the target's length.
-target    Write tracking                      ``make trn-full`` (trn_track_write_full, 600,000 cycles, two ranks, 1 tap per 50,000 cycles) measures a worst write sample point of 3 taps in 1,091 of 5,452 samples, against the target of 2, with windows of 92 cycles taking 0.74% of the cycles and no mission error. Two settings were tried: GUARD 4 left 4 taps and GUARD 1, now the reset value, leaves 3.
+target    Write tracking                      ``make trn-full`` (trn_track_write_full, 600,000 cycles, two ranks, 1 tap per 50,000 cycles) measures a worst write sample point of 3 taps in 825 of 5,458 samples, against the target of 2, with windows of 92 cycles taking 0.74% of the cycles and no mission error. Two settings were tried: GUARD 4 left 4 taps and GUARD 1, now the reset value, leaves 3.
 weakness  Window length margin                A tracking window takes 92 cycles from the grant to the release against the bound of 96, with the PHY model's read latency of 8 cycles. The specification allows the PHY a read latency of up to 30 cycles, and each cycle of latency lengthens the window by one, so a PHY slower than about 12 cycles makes the window longer than 96 cycles. No window test runs at a longer latency.
 weakness  Epoch width                         The code epoch is two bits wide. It is exact only under the specification's spacing of read-code overrides of at least 36 cycles. Four overrides of one byte within one read round trip could let one old burst vote once.
 weakness  Read tracking without reads         Two window reads per interval follow read drift of about one tap per 197,000 cycles at the default settings with two ranks, so the read-tracking target needs mission reads (at least one burst per 16 cycles to each tracked rank, as the specification states). trn_drift_idle_windows shows the windows keeping reads centered with no mission traffic at an interval of 2,048 cycles and a threshold of 2, not at the defaults.
@@ -74,7 +74,6 @@ weakness  Step in flight at START             trn_restore_gate_step_in_flight re
 weakness  Code store testbench                ow_trn_codes has no testbench of its own. Its arbiter, output register, master copy and record storage are tested only through the top-level tests.
 check     START refusals not tried            trn_register_reset_access tries the START refusals of the training interface specification, section 8.1, except SWEEP.COARSE_STEP_LOG above 5 and a WR_VREF COUNT of 0 or above 32, so these three are not tested. The tests keep the coarse step at 32 taps.
 check     Review rows without their test      Rows T18 (the proof of the epoch filter), T22, T23, T24, T25, T26, T27, T29 (the split of the write Vref scan), T30, T31, T34, T35, T36, T39 (the PHY model's ready-bound check) and T40 of the training block's design review table name tests or checks that are planned and not written. Their fixes are in the specification and the RTL, and are tested only as far as the other tests named in each row reach them.
-check     Accuracy over 100 skew sets         ``make trn-full`` ran the 100 skew sets with no miss on the RTL of an earlier commit, before the last changes of the code channel, the tracker and the sequencer. On the final RTL sets 1 to 24 were run again and pass. The other 76 were not run again.
 check     Coverage of the training block      ``make coverage`` runs the BIST's lists only. Line and branch coverage of the training block is not measured in CI. The unit testbenches of ow_trn_cmd and ow_trn_track measured 100% and 91% line coverage of their units, the tracker before its last changes.
 check     Proofs of the training block        The ownership, tag queue, epoch filter and code range properties are concurrent assertions in the bound checkers, run in every simulation. No SymbiYosys proof of the training block exists yet.
 check     Layout of the training block        Only ``make synth-trn`` was run (127,611 cells). The block is larger than 40,000 cells, so its layout would run unit by unit. ``make pnr`` and the gate-level run do not cover it.

@@ -473,10 +473,7 @@ idle windows                        58 windows, read sample points within 2     
 --------------
 
 ``make trn-full`` runs the lists in ``dv/lists/full``. Its figures are listed
-in the table below. The 100 skew sets ran once on the design of the
-sequencer's VrefDQ refresh rule, with the code channel then being changed in
-the working tree, and the first 24 of them again on the committed
-design of section 5.3. The tracking runs ran on the committed design.
+in the table below, all from runs on the present design.
 
 ==================================  ==========================================  ===============================
 Figure                              Measured                                    Test
@@ -485,17 +482,14 @@ accuracy, 100 skew sets, register   100 of 100 sets with no miss: WL, gate,     
 defaults                            read and write sample points within 1 tap,  to _100
                                     read Vref within 4 codes (2 steps), write
                                     VrefDQ within 1 code, no mission error,
-                                    CYCLES 174,844 to 189,182; sets 1 to 24
-                                    again on the committed design: 24 of 24,
-                                    the same limits, CYCLES 174,926 to
-                                    175,331
+                                    CYCLES 174,914 to 175,483
 read tracking, 400,000 cycles       read sample points within 1 tap, gate       trn_track_read_full
                                     within 2 taps, 24,607 mission reads, no
                                     error, no flag
-write tracking, 600,000 cycles      worst write sample point 3 taps in 1,091    trn_track_write_full
-                                    of 5,452 samples (target 2), 48 windows of
-                                    92 cycles, 0.74 % of the cycles, no
-                                    mission error
+write tracking, 600,000 cycles      worst write sample point 3 taps in 825 of   trn_track_write_full
+                                    5,458 samples (target 2), 48 windows of 92
+                                    cycles, 0.735 % of the cycles, no mission
+                                    error
 ==================================  ==========================================  ===============================
 
 5.5 Known failures

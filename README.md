@@ -224,7 +224,7 @@ with every step still running. The full-length runs are listed in
 | Read and write sample point of every bit from the model's eye center | within ±1 tap | within 1 tap | `make test` (trn_read_train_1 to 3, trn_write_train_1 and 2, trn_train_accuracy_1 to 3) |
 | Write leveling from CK alignment, with the right whole CK, fly-by over one CK | within ±1 tap | within 1 tap | `make test` (trn_write_train_1 and 2, trn_train_accuracy_1 to 3) |
 | Read and write Vref from the model's optimum | within ±2 steps | read within 2, write within 1 | `make test` (trn_train_time, trn_train_accuracy_1 to 3) |
-| Random skew sets trained within every bound above, no mission error afterwards | 100 of 100 | 100 of 100 (see the known issues) | `make trn-full` (trn_train_accuracy_full_001 to 100) |
+| Random skew sets trained within every bound above, no mission error afterwards | 100 of 100 | 100 of 100 | `make trn-full` (trn_train_accuracy_full_001 to 100) |
 | Dead bits, dead bytes and narrow eyes on reads and writes, two ranks, exactly those in the fail masks, FAILED with the interrupt | exact | exact | `make test` (trn_write_fail_ranks, trn_read_dead_bit, trn_read_narrow_bit) |
 | A byte whose read Vref optimum is far from the default | trained, not failed | trained | `make test` (trn_read_far_vref) |
 | Training time, one rank, every step, defaults, N = 8, refreshes included | at most 250,000 DFI cycles | 174,986 | `make test` (trn_train_time) |
