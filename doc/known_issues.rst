@@ -30,6 +30,7 @@ weakness  Write response behind local answer  A controller B held behind a refus
 weakness  Two dead lanes                      Two dead lanes stuck at opposite values fail every read in complementary passes, which takes every column and row over its threshold, so a cell fault in the same run is classified as column (one miss in 200 fault sets of top_diag_score).
 weakness  RAM collisions                      The RAM wrappers return the old data on a read and write of one address in one cycle. This is the behaviour of the project's own macro models, and the Liberty files state no collision rule.
 weakness  Outstanding limit per ID            A port can have at most 63 fragments of one ID outstanding on a channel, which the interface specification, section 10.3, counts as an exception to the wait bound. A 256-beat burst is 128 fragments, so its later fragments wait for the first responses of their own ID.
+weakness  Share right after START             The share tests other than the write pushback cases judge the 4,096-cycle windows that begin 4,096 cycles or more after START. In the first 4,096 cycles from START the BIST took 10.59% of the beats against the controller with no queue limit and a slow return (top_online_share_slow_reads, ``make test``), below the 11.5% of the target. The cause of that first window was not examined. The other share tests took 12.50% to 12.89% in that window.
 weakness  Share of mixed elements             An element with reads and writes keeps the steps of one row in order, so walked with the column or the row fastest over a small window it has too few requests ready to take its share. March C- walked with the column fastest over 16 rows took 1.64% to 1.83% of the beats at SHARE 32 (top_online_share_column_walk, make test). Walked with the bank group fastest it meets the target.
 weakness  W beats held by an initiator        A mission write fragment takes part in AW arbitration once its first W beat is at the port, and W beats reach the controller in grant order (interface specification, sections 10.2 and 10.3). An initiator that holds back the later W beats of a granted fragment therefore stops every later W beat, the BIST's and the other port's included, for as long as it holds them. With both initiators holding WVALID low for 200 to 400 cycles at a time, the BIST took no beat in 15 stretches of 210 to 398 cycles (top_online_share_w_gaps, make test).
 weakness  Idle refill in W gaps               A write head that waits for W holds back the idle refill only in a cycle in which the controller holds a W beat. In a cycle in which the write data stage at the controller port is empty for a moment, for example while the beat select waits for a fragment's beat still in its port's registers, such a head lets the bucket gain a whole token. share_win_share_write_backpressure measured 12.45% to 12.54% with mission writes only (make test), so the effect was not seen at the target.

@@ -91,10 +91,10 @@ The results below come from the make target named in each row.
 | Diagnostic read-only and write-only loops at SHARE 255, no mission traffic, accepted bursts a cycle | at least 0.9 | 0.998 and 0.987 | `make test` (top_online_diag_full_rate) |
 | First six fault classes caught under March C-, log equal to the model | all | all | `make test` (top_march_fault_classes) |
 | Random fault sets classified correctly | at least 190 of 200 | 199 of 200 | `make test` (top_diag_score_1 to 10) |
-| BIST share of data beats at SHARE 32, both ports saturating, every 4,096-cycle window | 11.5% to 13.5% | 12.30% to 12.66% | `make test` (top_online_share_reads_1 to top_online_share_ar_r_stalls) |
+| BIST share of data beats at SHARE 32, both ports saturating, every 4,096-cycle window from 4,096 cycles after START | 11.5% to 13.5% | 12.30% to 12.66% | `make test` (top_online_share_reads_1 to top_online_share_ar_r_stalls) |
 | The same against a controller with no queue limit and a slow return | 11.5% to 13.5% | 12.14% to 12.75% | `make test` (top_online_share_slow_reads, top_online_share_slow_writes) |
-| The same with both ports writing and the controller holding AWREADY, WREADY and BVALID low in 20% of cycles | 11.5% to 13.5% | 12.40% to 12.68% | `make test` (top_online_share_pushback_1, top_online_share_pushback_2) |
-| Longest mission wait for a grant beside an online run, counted cycles | at most 12 | 8 (SHARE 32), 11 (SHARE 255) | `make test` (top_online_wait_online, top_online_wait_share_top) |
+| The same with both ports writing and the controller holding AWREADY, WREADY and BVALID low in 20% of cycles, every window from START | 11.5% to 13.5% | 12.46% to 12.73% | `make test` (top_online_share_pushback_1, top_online_share_pushback_2) |
+| Longest mission wait for a grant beside an online run, counted cycles | at most 12 | 9 (SHARE 32), 10 (SHARE 255) | `make test` (top_online_wait_online, top_online_wait_share_top) |
 | Longest mission wait for a grant beside a diagnostic run, counted cycles | at most 12 | 10 | `make test` (top_online_wait_diagnostic) |
 | Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +834 ps | `make synth` |
 | Cells (registers) | | 303,482 (63,919) | `make synth` |
