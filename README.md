@@ -98,8 +98,8 @@ The results below come from the make target named in each row.
 | Longest mission wait for a grant beside a diagnostic run, counted cycles | at most 12 | 10 | `make test` (top_online_wait_diagnostic) |
 | Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +834 ps | `make synth` |
 | Cells (registers) | | 303,482 (63,919) | `make synth` |
-| Line and branch coverage | at least 90% each | 99.4% and 98.0% | `make coverage` |
-| Mutants of the BIST table killed | every row, at most 2 waived | 38 killed, 2 waived, of 40 rows | `make mutants` |
+| Line and branch coverage | at least 90% each | 99.3% and 98.0% | `make coverage` |
+| Mutants of the BIST table killed | every row, at most 2 waived | 39 killed, 1 waived, of 40 rows | `make mutants` |
 | Units routed with no router DRC violation, every net routed, and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | all seven | `make pnr` |
 | Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | +393/+812, +83.4/+15.4 ps | `make pnr UNIT=ow_issue` |
 | Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +187/+485, +48.6/+6.1 ps | `make pnr UNIT=ow_share` |
