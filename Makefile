@@ -108,8 +108,11 @@ mutants:
 # Formal proofs
 # -----------------------------------------------------------------------------
 
-# Every task runs as its own sby call, as many at a time as there are cores,
-# so that each has a core to itself within its time limit. A call fails on
+# Every task runs as its own sby call in a work folder of its own, as many at
+# a time as there are cores, so that each has a core to itself within its time
+# limit. A call with --prefix would share one status database with the other
+# tasks of its file and may remove it under them, so each call names its
+# folder with -d. A call fails on
 # anything but PASS, and the target fails if any one does. A run still going
 # after its time limit is stopped and fails. The 16- and 32-ID tracker tasks
 # are left out, because tracker_watch proves the free list at its full
@@ -133,7 +136,7 @@ for run in $(1); do \
   if [ -z "$$tasks" ]; then echo "$$name"; else for task in $${tasks//,/ }; do echo "$$name $$task"; done; fi; \
 done > $(BUILD)/$(3)/jobs
 xargs -P $(JOBS) -L 1 sh -c 'job=$$0$${1:+_$$1}; code=0; \
-  (cd formal && timeout $(2) sby -f --prefix ../$(BUILD)/$(3)/$$0 $$0.sby $$1) \
+  (cd formal && timeout $(2) sby -f -d ../$(BUILD)/$(3)/$$job $$0.sby $$1) \
     > $(BUILD)/$(3)/$$job.log 2>&1 || code=$$?; \
   echo $$code > $(BUILD)/$(3)/$$job.rc' < $(BUILD)/$(3)/jobs
 status=0; \
