@@ -123,7 +123,7 @@ No.   Failing case                                                Severity     F
       16 bursts in another.
 34    A mixed element walked column fastest has too few requests  medium       The share figure is specified for a program that always     top_online_share_column_walk (figure only)
       ready to take a 1/8 share.                                               has a request ready. Listed as a known weakness.
-35    ABORT with a BIST request presented and no token left it    low          An op presented to the arbiters counts as issued and ABORT  top_window_abort_w_owed
+35    ABORT with a BIST request presented and no token left it    low          An op picked by the issue unit counts as issued, and ABORT  top_window_abort_w_owed
       unclear whether the op was issued.                                       waits for its token.
 36    A waiting fragment can see nine other grants, not eight,    low          The firewall decides mission fragments at the grant with    share_win_bucket_wait_bound,
       leaving one cycle of margin in the wait bound.                           no hold-off cycle, so the wait is at most 11 counted        top_online_wait_share_top

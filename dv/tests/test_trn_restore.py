@@ -48,8 +48,8 @@ async def copy_matches_phy(env, rank, kinds, problems, what):
 # ============================================================================
 async def gate_env(dut, watchdog=600_000):
     """The controller acks the first run with eight refreshes postponed, so
-    the two runs of a test pay the grant debt of 8 twice and pull in no more
-    than 8 refreshes, as the DRAM allows."""
+    the two runs of a test pay the grant debt of 8 twice and keep the
+    refreshes pulled in within the 8 that DDR4 credits."""
     skews = SkewSet(int(cocotb.RANDOM_SEED))
     env = TrnEnv(dut, skews=skews, watchdog=watchdog, initial_debt=8, postpone=8)
     await env.reset()
