@@ -14,7 +14,7 @@ TRN_TOP     := ow_trn_top
 TRN_LIST    := rtl/ow_trn_top.f
 TRN_CHECKS  := rtl/checkers/trn_checkers.f
 BUILD       := build
-JOBS        := $(shell nproc)
+JOBS        := $(shell python3 dv/run.py --cpus)
 
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
 MURPHI       := $(wildcard model/*.m)
@@ -68,15 +68,15 @@ lint-slang:
 # -----------------------------------------------------------------------------
 
 test:
-	python3 dv/run.py --output $(BUILD)/tests
+	python3 dv/run.py --jobs $(JOBS) --output $(BUILD)/tests
 
 test-trn:
-	python3 dv/run.py --include 'trn-*' --output $(BUILD)/tests-trn
+	python3 dv/run.py --jobs $(JOBS) --include 'trn-*' --output $(BUILD)/tests-trn
 
 # Full-length runs of the training block's targets, outside ci. The lists in
 # dv/lists/full hold the runs that ci takes in shortened form.
 trn-full:
-	python3 dv/run.py --lists dv/lists/full --timeout 7200 --output $(BUILD)/trn-full
+	python3 dv/run.py --jobs $(JOBS) --lists dv/lists/full --timeout 7200 --output $(BUILD)/trn-full
 
 # The BIST's tests on Verilator. Stale results of tests that left the lists
 # would count, so start clean. The report is written even when a test fails,
@@ -85,7 +85,7 @@ coverage:
 	rm -rf $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
 	status=0; \
-	python3 dv/run.py --sim verilator --coverage --timeout 300 --exclude 'trn-*' --output $(BUILD)/coverage/tests || status=$$?; \
+	python3 dv/run.py --jobs $(JOBS) --sim verilator --coverage --timeout 300 --exclude 'trn-*' --output $(BUILD)/coverage/tests || status=$$?; \
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/tests/*/coverage.dat; \
 	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
 	  | tee $(BUILD)/coverage/summary.txt; \
@@ -100,8 +100,8 @@ coverage:
 # Each block has its own table, and both run even when the first fails.
 mutants:
 	status=0; \
-	python3 dv/mutants/run.py || status=1; \
-	python3 dv/mutants/run.py --table dv/mutants/trn_mutants.tsv || status=1; \
+	python3 dv/mutants/run.py --jobs $(JOBS) || status=1; \
+	python3 dv/mutants/run.py --jobs $(JOBS) --table dv/mutants/trn_mutants.tsv || status=1; \
 	exit $$status
 
 # -----------------------------------------------------------------------------
@@ -109,7 +109,7 @@ mutants:
 # -----------------------------------------------------------------------------
 
 # Every task runs as its own sby call in a work folder of its own, as many at
-# a time as there are cores, so that each has a core to itself within its time
+# a time as there are CPUs to use, so that none waits for a CPU within its time
 # limit. A call with --prefix would share one status database with the other
 # tasks of its file and may remove it under them, so each call names its
 # folder with -d. A call fails on

@@ -268,7 +268,29 @@ def run_test(simulator, test, hook_environment, timeout):
     passed, failure = read_results(results)
     elapsed = time.monotonic() - start
     reasons = [text for text in (problem, failure, first_error(log) if problem else None) if text]
-    return passed, "; ".join(reasons), elapsed
+    # Only a run that ended by itself with failed testcases can stand for a
+    # known issue; a time-out, a signal or a missing result never does.
+    ran_to_end = problem is None or " exit code " in problem
+    checks_failed = ran_to_end and failure is not None and "testcases failed" in failure
+    return passed, "; ".join(reasons), elapsed, checks_failed
+
+
+def available_cpus():
+    """CPUs this process may use: its affinity, capped by a cgroup CPU quota."""
+    count = len(os.sched_getaffinity(0))
+    limits = (("/sys/fs/cgroup/cpu.max", None),
+              ("/sys/fs/cgroup/cpu/cpu.cfs_quota_us", "/sys/fs/cgroup/cpu/cpu.cfs_period_us"))
+    for quota_file, period_file in limits:
+        try:
+            words = pathlib.Path(quota_file).read_text().split()
+            if period_file:
+                words.append(pathlib.Path(period_file).read_text().strip())
+        except OSError:
+            continue
+        if len(words) >= 2 and words[0] not in ("max", "-1"):
+            count = min(count, -(-int(words[0]) // int(words[1])))
+        break
+    return max(1, count)
 
 
 def plural(count):
@@ -284,7 +306,8 @@ def main():
     parser.add_argument("--sim", choices=sim_hook.SIMULATORS, default=sim_hook.DEFAULT)
     parser.add_argument("--coverage", action="store_true", help="line and branch coverage (Verilator)")
     parser.add_argument("--only", action="append", metavar="NAME", help="run this test (repeatable)")
-    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--jobs", type=int, default=available_cpus())
+    parser.add_argument("--cpus", action="store_true", help="print the number of CPUs to use and stop")
     parser.add_argument("--timeout", type=int, default=300, help="seconds a test may run")
     parser.add_argument("--output", type=pathlib.Path, default=OUTPUT, help="folder of the test runs")
     parser.add_argument("--include", action="append", default=[], metavar="GLOB",
@@ -294,6 +317,9 @@ def main():
     parser.add_argument("--lists", type=pathlib.Path, default=LISTS, metavar="FOLDER",
                         help="folder of the test lists")
     arguments = parser.parse_args()
+    if arguments.cpus:
+        print(available_cpus())
+        return 0
     output = arguments.output.resolve()
 
     if arguments.coverage and arguments.sim != "verilator":
@@ -348,12 +374,12 @@ def main():
         for test in tests:
             test.model, problem = built[(test.top, test.filelist)]
             if problem:
-                futures[pool.submit(lambda reason=problem: (None, reason, 0.0))] = test
+                futures[pool.submit(lambda reason=problem: (None, reason, 0.0, False))] = test
             else:
                 futures[pool.submit(run_test, arguments.sim, test, hook_environment, arguments.timeout)] = test
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            cases, reason, elapsed = future.result()
+            cases, reason, elapsed, checks_failed = future.result()
             listed = test.name in known
             timing = f"{elapsed:6.1f} s"
             if not reason and listed:
@@ -362,7 +388,7 @@ def main():
             elif not reason:
                 passed += 1
                 print(f"PASS     {test.name:32} {timing}  {plural(cases)}")
-            elif listed:
+            elif listed and checks_failed:
                 expected += 1
                 print(f"KNOWN    {test.name:32} {timing}  {reason}  [known issue: {known[test.name]}]")
             else:

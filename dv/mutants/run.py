@@ -73,7 +73,7 @@ def run_test(tree, name, timeout):
     command = [sys.executable, "dv/run.py", "--only", name, "--jobs", "1", "--timeout", str(timeout)]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     (tree / "build").mkdir(exist_ok=True)
-    (tree / "build" / "run.log").write_text(result.stdout + result.stderr)
+    (tree / "build" / f"run_{name}.log").write_text(result.stdout + result.stderr)
     for line in result.stdout.splitlines():
         words = line.split(None, 4)
         if len(words) >= 2 and words[1] == name and words[0] in ("PASS", "FAIL", "KNOWN"):
@@ -124,7 +124,7 @@ def main():
     global TABLE, WAIVERS, WORK
     parser = argparse.ArgumentParser(description="Run the mutant table.")
     parser.add_argument("--only", action="append", metavar="ID")
-    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--jobs", type=int, default=regression.available_cpus())
     parser.add_argument("--timeout", type=int, default=300, help="seconds a test may run")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     arguments = parser.parse_args()
