@@ -96,8 +96,8 @@ The results below come from the make target named in each row.
 | The same with both ports writing and the controller holding AWREADY, WREADY and BVALID low in 20% of cycles, every window from START | 11.5% to 13.5% | 12.46% to 12.73% | `make test` (top_online_share_pushback_1, top_online_share_pushback_2) |
 | Longest mission wait for a grant beside an online run, counted cycles | at most 12 | 9 (SHARE 32), 10 (SHARE 255) | `make test` (top_online_wait_online, top_online_wait_share_top) |
 | Longest mission wait for a grant beside a diagnostic run, counted cycles | at most 12 | 10 | `make test` (top_online_wait_diagnostic) |
-| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +834 ps | `make synth` |
-| Cells (registers) | | 303,482 (63,919) | `make synth` |
+| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +809 ps | `make synth` |
+| Cells (registers) | | 304,527 (63,919) | `make synth` |
 | Line and branch coverage | at least 90% each | 99.3% and 98.0% | `make coverage` |
 | Mutants of the BIST table killed | every row, at most 2 waived | 39 killed, 1 waived, of 40 rows | `make mutants` |
 | Units routed with no router DRC violation, every net routed, and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | all seven | `make pnr` |
