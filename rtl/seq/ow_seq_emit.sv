@@ -103,8 +103,11 @@ module ow_seq_emit
   // from the next cycle. A fenced pass that leaves windows of earlier passes
   // also waits for the engine to drain, because that boundary releases them.
   // Without such windows the fence is left to issue to keep the rate of a run
-  // in one window. Hammer steps and pauses fence the order of ops but release
-  // no window, so only a write in this or the last pass with steps counts.
+  // in one window. A hammer step, and the fence that a pause leaves on the
+  // next element, order the ops but release no window at this start, so only
+  // a write in this or the last pass with steps counts. A pause after or
+  // before a writing pass releases the windows itself once the engine is
+  // empty (windows in use, below).
   assign pass_starts = pass.kind == PASS_ELEMENT || pass.kind == PASS_HAMMER;
   assign pass_fenced = (pass.kind == PASS_ELEMENT && element_writes) || prev_write;
   assign pass_releases = (in_use_q & ~pass.hits) != '0;
