@@ -545,8 +545,10 @@ The following are not checked by these tests.
 - The write-order queue fill, which is estimated from the controller port,
   and answers of the local responder not taken by the initiator (the masters
   take every answer at once, so none is held).
-- The first 4,096 cycles after START in the share tests, which are printed
-  but not judged.
+- The first 4,096 cycles after START in the share tests other than
+  top_online_share_pushback_1, top_online_share_pushback_2 and
+  top_online_share_w_gaps, which are printed but not judged. Those three
+  judge every window from START.
 - Wait states of failure map reads under a log write.
 - Exclusive accesses (``awlock`` and ``arlock`` set).
 - The cycle of a held window's release, which the ports show only within
