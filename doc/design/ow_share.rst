@@ -539,8 +539,7 @@ of ``wready`` through the W beat gain. ``ctrl_untaken`` adds the route
 decode of the registered response head, and ``worder_withheld`` a 2-way
 select by the registered queue head. ``w_due_withheld`` is an AND of
 ``wready``, ``wvalid`` and three flops (disposition queue valid and the two W
-register valids), which is shallower than the balance compare it replaced in
-that term. The other terms come from flops or from a compare of the
+register valids). The other terms come from flops or from a compare of the
 registered W beat balance.
 
 A BIST grant needs a whole token, which the grant logic reads as a non-zero
@@ -817,16 +816,14 @@ The traffic manager sends no reads in ``delayed_write_data``.
 
 The bucket proof (tasks prove and pdr), the firewall proof, the four
 wait_arb and six route_merge tasks of the ``formal`` target and the bounded
-wait and route proofs pass on this version. The wait bound with windows and
-online BIST grants (``formal-online``) was not run.
+wait and route proofs pass on the present RTL. The wait bound with windows
+and online BIST grants passes to its depth of 22 cycles (``make
+formal-online``).
 
 ``make synth`` of the whole ow_top gave a worst setup slack of 834 ps at the
 slow corner before placement, on a path from the address map register to the
-W beat balance of the CPU port. The unit has not been synthesized alone with the BIST
-request stage. Without the stage, a synthesis of the unit alone outside the
-make targets (flat wrapper with the map as an input, port delays of the
-top-level constraints) estimated a period of 2,005 ps against the 3,125 ps
-clock at the slow corner. Its latest path ran from the map input through the
-decode of a mission head, the window compare and the AW arbiter to the BIST
-AW ready. The BIST ready is taken from the stage's registered ready, and the
-BIST lane's decode, compare and remap end in the stage.
+W beat balance of the CPU port. ``make pnr UNIT=ow_share`` synthesizes the
+unit alone, both BIST request stages included, and lays it out at 320 MHz.
+Its slacks after routing are listed in Owerri-MBIST, section 1.3. The BIST
+ready is taken from the stage's registered ready, and the BIST lane's
+decode, compare and remap end in the stage.
