@@ -469,10 +469,19 @@ shows ERROR 6 with ERROR_INDEX 0 and IRQ MAP_ERROR is raised. ERROR shows 6
 until the next CTRL write with START or SOFT_RESET that is not refused with
 PSLVERR, or until a fatal error.
 
-An accepted START clears the failure log, every failure-map counter, the
-write error capture and the storm state. A STATUS read that follows the
-START write already shows BUSY, and STATE shows waiting or running from the
-second cycle after the write. In offline mode STATE is 1 until no mission
+An accepted START clears the failure map, which is the following state:
+
+- the failure log, with LOG_COUNT, LOG_DROPPED, SUPPRESSED and
+  STATUS.LOG_FULL,
+- READ_COUNT, FAIL_COUNT, READ_ERR_COUNT, every DQ_COUNT and COL_COUNT,
+- the row table (ROW_KEY and ROW_FAILS),
+- the storm state of the lanes, rows and columns,
+- the write error capture (WRITE_ERR_COUNT, WERR_ADDR and WERR_INFO),
+- the bitmap and the bank row counts (section 9.4), BITMAP_OVF and
+  STATUS.BITMAP_OVERFLOW.
+
+A STATUS read that follows the START write already shows BUSY, and STATE
+shows waiting or running from the second cycle after the write. In offline mode STATE is 1 until no mission
 transaction is outstanding and then 2. In online and diagnostic mode STATE
 is 1 while a window drain is in progress (section 7.5) and then 2. At END,
 STATE becomes stopping (8) until every op has its response and every compare
@@ -511,11 +520,9 @@ and is never passed to any port.
 
 A write of CTRL.SOFT_RESET returns the sequencer, issue, compare and the
 failure map's control state to reset in the next cycle. STATE becomes idle.
-The log, every failure-map counter, the storm state, the row table and the
-write error capture are cleared, as by an accepted START, and so are the
-bitmap, BITMAP_OVF and STATUS.BITMAP_OVERFLOW. STRAY_COUNT, VIOL_COUNT and
-VIOL_ADDR keep their values. BIST responses that arrive afterwards are
-consumed and dropped without being counted as stray. STATUS.SRST_BUSY is set
+The failure map is cleared as by an accepted START (section 7.2).
+STRAY_COUNT, VIOL_COUNT and VIOL_ADDR keep their values. BIST responses that
+arrive afterwards are consumed and dropped without being counted as stray. STATUS.SRST_BUSY is set
 in the STATUS read that follows the write and stays set, and START is
 refused, until no BIST ID is outstanding. Mission traffic is not affected. A
 controller that never answers leaves SRST_BUSY set until the block reset.
@@ -755,8 +762,8 @@ Every failing read with a data fail sets its bit, whether it is logged or
 not. A failing read of another rank or of a row outside the window increments
 BITMAP_OVF instead, and the first of a run sets STATUS.BITMAP_OVERFLOW and
 raises IRQ BITMAP_OVF. Reads with an error response do not touch the bitmap.
-START clears the bitmap, BITMAP_OVF and STATUS.BITMAP_OVERFLOW, and a word
-reads as zero from then until its first fail.
+An accepted START clears the bitmap (section 7.2), and a word reads as zero
+from then until its first fail.
 
 A bank row count per bank counts the bits of that bank that are set, so it
 is the number of failing rows of the bank inside the window.

@@ -161,8 +161,8 @@ After each run the test reads LOG_COUNT, LOG_DROPPED, SUPPRESSED,
 READ_ERR_COUNT, WRITE_ERR_COUNT, READ_COUNT, FAIL_COUNT, every DQ_COUNT and
 COL_COUNT, the row table and every log record over APB, and compares each
 with the model. The write-error capture is compared only in runs that have a
-write error, because the specification does not say whether START clears an
-earlier capture. The record's CLASS field is compared as well and must be 0
+write error, so these runs do not check that START clears an earlier
+capture. The record's CLASS field is compared as well and must be 0
 before CLASSIFY. The bitmap words, BITMAP_OVF, STATUS.BITMAP_OVERFLOW, IRQ
 BITMAP_OVF and the CLASS after CLASSIFY are compared only by the tests of
 ``test_top_diag.py``.

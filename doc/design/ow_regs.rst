@@ -276,10 +276,9 @@ sets it. It is cleared by the block reset only.
 7 Map check and the failure map
 ===============================
 
-START clears the failure log, the failure map's counters and the storm state
-through the sequencer's ``run_start``. A START refused by the map check never
-reaches the sequencer, so it leaves the failure map as it was, as the
-specification requires (section 7.2).
+START clears the failure map through the sequencer's ``run_start``. A START
+refused by the map check never reaches the sequencer, so it leaves the
+failure map as it was. Both follow the specification, section 7.2.
 
 8 Tests
 =======
