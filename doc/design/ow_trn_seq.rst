@@ -221,12 +221,15 @@ data enable reaches the PHY at least CODE_APPLY_CYCLES after the code.
 =========
 
 The window counter counts while INTERVAL is not 0 and some rank is tracked,
-and holds when it reaches INTERVAL. A due window waits for the end of a run.
-It picks the next tracked rank after the last window that ran, lets the
-tracker's tracked bytes settle for one cycle and requests the DFI with
-type 0, which restarts the counter, unless a START is taken in that cycle. After
-the grant it opens the training row, waits for ``window.latched``, writes
-the left probes of the tracked bytes, writes and reads back column 0, waits
+and holds when it reaches INTERVAL. A due window is taken in a cycle in
+which no run is busy and the sequencer takes no START, so it waits for the
+end of a run. It picks the next tracked rank after the last window that ran,
+lets the tracker's tracked bytes settle for one cycle and requests the DFI
+with type 0, which restarts the counter. A START that the sequencer takes
+after the window was taken does not stop the window, and its run requests
+the DFI after the window's hand-back or refusal (the training interface
+specification, section 9.4). After the grant the window opens the training
+row, waits for ``window.latched``, writes the left probes of the tracked bytes, writes and reads back column 0, waits
 until the left write's data enables are out (the left read is in the tag
 queue, which the command generator allows only after the write data, or the
 command generator is idle), writes the right probes, writes and reads back
