@@ -337,8 +337,9 @@ trn_override_spaced_in_window        read DQS overrides of bytes 0 and 1 about 3
 The write tests use reduced sweeps in CI: N = 4 with vote limit 0 and the
 eyes of the Vref scans in 4-tap steps, with the default Vref scans of 16
 points and 1-tap final eyes, which takes about half the cycles of the
-register defaults (97,000 against 189,000 for one rank). The failure run uses Vref scans of 8 points instead and
-does not check the Vref choice. Every enabled step still runs.
+register defaults (about 89,000 against 175,000 cycles for one rank). The
+failure run uses Vref scans of 8 points instead and does not check the Vref
+choice. Every enabled step still runs.
 ``trn_track_read`` runs a quarter of the target's length in CI (100,000
 cycles) and ``trn_track_write`` a fifth (120,000 cycles). The list
 ``dv/lists/full`` holds
@@ -356,14 +357,12 @@ channel.
 5.1 Runs
 --------
 
-The results below come from runs of the lists ``trn-top`` and ``trn-read`` by
-the test runner of ``make test`` (``python3 dv/run.py``, simulator, eight
-tests in parallel) on the design before the restore, code-source and tracker
-changes. All 30 tests of that time passed. The sum of the test times was about
-550 s and the longest test took about 53 s. The same 30 tests also passed with
-``python3 dv/run.py --sim verilator``, which the coverage runs use.
-``trn_irq_status_other_access``, added to ``trn-top`` later, is not among
-them.
+The results of sections 5.1 to 5.3 come from one run of
+``make test-trn`` (``python3 dv/run.py``, simulator) on the present RTL. All
+31 tests of the lists ``trn-top`` and ``trn-read`` passed. Their test times
+add up to about 471 s, and the longest test (``trn_read_train_3``) took 50 s.
+A run of these lists on Verilator (``python3 dv/run.py --sim verilator``)
+passed on earlier RTL and was not run again on the present RTL.
 
 The bound checkers are held off in reset and in the first cycle after it.
 RD_VREF sweeps the read eye with the read DQS code at each Vref point
@@ -381,7 +380,7 @@ tries START with a larger coarse step, as the known issues list.
 -----------
 
 The figures measured by the tests are listed in the table below, each with
-the test that measured it (``make test``).
+the test that measured it (``make test-trn``).
 
 ==================================  ==========================================  ===============================
 Figure                              Measured                                    Test
@@ -392,14 +391,14 @@ gate                                0 to 1 tap from the preamble middle         
                                     (target 16)
 read sample points                  every live bit within 1 tap of its eye      trn_read_train_1 to _3,
                                     center                                      trn_read_far_vref
-read Vref                           -2 to 0 codes from the optimum (target      trn_read_train_1 to _3
+read Vref                           -1 to 0 codes from the optimum (target      trn_read_train_1 to _3
                                     2 steps of 2 codes)
 far read Vref optimum (44)          trained to 42, not failed                   trn_read_far_vref
 read edges                          centers within 1 tap and widths within 2    trn_read_train_1 to _3
                                     taps of the model's eyes
-read-side run, N = 4                about 70,000 cycles (CYCLES) for GATE,      trn_read_train_1
+read-side run, N = 4                about 63,000 cycles (CYCLES) for GATE,      trn_read_train_1
                                     RD_EYE and RD_VREF
-mission reads after training        about 190 to 210 reads, no error            trn_read_train_1 to _3
+mission reads after training        180 to 196 reads, no error                  trn_read_train_1 to _3
 controller reads in flight at the   5 (8 with TRDDATA_EN 44 CK), all returned   trn_handover_traffic,
 grant                               to the controller                           trn_handover_read_in_flight
 refreshes owed on the model's grid  0 to 9 with eight postponed, -8 to 1 with   trn_refresh_grant_debt,
@@ -414,24 +413,13 @@ the accuracy target over 100 skew sets were not measured by these lists.
 5.3 Write and tracking lists
 ----------------------------
 
-The lists ``trn-write`` and ``trn-drift`` were run with ``python3 dv/run.py``
-on the design before the restore, code-source and tracker changes, in a clean
-checkout (simulator), together with ``trn-top`` and ``trn-read``. Of the 43
-tests of that time 42 passed and ``trn_track_write`` failed (section 5.5). The
-30 tests of ``trn-top`` and ``trn-read`` passed there with the model's dead
-bytes added and the new WIDTH reset value. The training time of
-``trn_train_time`` was measured again on the design with the restore of
-failing lanes, before the code-source and tracker changes. With the two new
-lists alone and eight tests in parallel, on a machine with a load of about 20
-from other runs, the wall time was 2 minutes 50 seconds and the sum of the
-test times about 1,070 s. Four tests took over 90 s there: ``trn_train_time``
-(152 s, a run with the register defaults that cannot be shortened),
-``trn_track_write`` (130 s), ``trn_write_fail_ranks`` (108 s) and
-``trn_track_read`` (102 s). At a load of about 10 the wall time was 2 minutes
-7 seconds and the longest test took 112 s.
+Of the 13 tests of the lists ``trn-write`` and ``trn-drift`` 12 passed and
+``trn_track_write`` failed (section 5.5). Their test times add up to about
+678 s, and the longest test, ``trn_train_time`` (a run with the register
+defaults that cannot be shortened), took 91 s.
 
 The figures measured by these lists are listed in the table below, each
-with the test that measured it (``make test``).
+with the test that measured it (``make test-trn``).
 
 ==================================  ==========================================  ===============================
 Figure                              Measured                                    Test
@@ -444,21 +432,21 @@ WL after cycle select               within 1 tap of the fly-by on every byte,   
                                     included
 read and write sample points        every live bit within 1 tap                 trn_write_train_1 and _2,
                                                                                 trn_train_accuracy_1 to _3
-read Vref, write VrefDQ             within 1 code (CI sweeps) and 2 codes       trn_train_accuracy_1 to _3,
-                                    (defaults) of the optimum                   trn_train_time
-run with the CI sweeps              about 97,000 cycles (CYCLES)                trn_write_train_1 and _2
-mission after training              about 180 to 220 reads, no error            trn_write_train_1 and _2
+read Vref, write VrefDQ             within 1 code of the optimum, with the CI   trn_train_accuracy_1 to _3,
+                                    sweeps and with the defaults                trn_train_time
+run with the CI sweeps              about 89,000 cycles (CYCLES)                trn_write_train_1 and _2
+mission after training              196 and 209 reads, no error                 trn_write_train_1 and _2
 failure masks, two ranks            exactly the lanes of the model's faults,    trn_write_fail_ranks
                                     every other lane within 1 tap, FAILED
-                                    after about 132,000 cycles with one irq
+                                    after about 121,000 cycles with one irq
                                     rise
 refresh inside write leveling       4 intervals begun inside each rank's        trn_write_refresh_two_ranks
                                     leveling, 0 to 9 owed on the model's grid
 read tracking, 100,000 cycles       read sample points within 1 tap, gate       trn_track_read
                                     within 2 taps, about 6,200 mission reads,
                                     no error
-write tracking, 120,000 cycles      worst write sample point 3 taps in 65 of    trn_track_write
-                                    1,096 samples (target 2), windows of 92
+write tracking, 120,000 cycles      worst write sample point 3 taps in 62 of    trn_track_write
+                                    1,086 samples (target 2), windows of 92
                                     cycles (target 96), 0.69 % of the cycles
 steps under back-to-back reads      at least 4 (median 10) bursts sampled       trn_drift_back_to_back
                                     with the new code between two steps,
@@ -502,5 +490,3 @@ jitter and the per-bit residue of the deskew before it is corrected. With
 the default GUARD of 1 tap the write sample points reach 3 taps right after
 each tap of drift and stay there until the rank's next window, 24,576
 cycles later with two ranks. With a GUARD of 4 taps they reached 4 taps.
-Earlier runs of ``trn_track_write`` also found windows of 102 cycles, over
-the 96 of the specification, which the sequencer has fixed (92 cycles).
