@@ -118,9 +118,8 @@ passing run per bit (or the first edge per byte), and at the end of the sweep
 gives edges, centers, deskews and widths computed by shifts. A lane that fails
 a step gets back the codes that the PHY held before the step, is recorded in
 the fail mask of its rank and step and is left out of later sweeps, and the
-run goes on. The step copies those codes only once every earlier code of the
-rank, an override accepted before START included, has reached the PHY, and its
-first sweep code waits for the copy.
+run goes on. The sequencer copies those codes at the step's start, at the
+time that the training interface specification, section 8.4, sets.
 
 Refresh is owed to each rank while the block owns the DFI. The sequencer
 keeps a debt per rank from one interval timer, refreshes ranks in normal

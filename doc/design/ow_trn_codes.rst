@@ -138,9 +138,11 @@ The rank read gives the sequencer every byte code and deskew of the rank on
 transfer shows on it in the next cycle. ``master.code_pending`` is set,
 with no register, while the override buffer of ow_trn_regs holds a code of
 that rank (``override_buffered``), the step input holds a step of it, or a
-slot of the output register holds a step or an override of it. Each of these
-is a flop, so the flag adds two 2-bit rank compares per slot and source to
-the shadow's enable and nothing to the arbiter's paths.
+slot of the output register holds a step or an override of it. The
+sequencer's copy of the rank's codes waits for the flag to fall, by the
+rule of the training interface specification, section 8.4. Each of these
+sources is a flop, so the flag adds two 2-bit rank compares per slot and
+source to the shadow's enable and nothing to the arbiter's paths.
 
 4 Edges and fail masks
 ======================

@@ -143,21 +143,16 @@ the skip masks of the rank.
 
 A lane that fails keeps the codes it had before the step. The code store
 gives the sequencer every code of one rank (``master``, the rank of the
-run) as a multiplexer over its flops. When a step begins, the shadow waits
-until the emitter has settled, so every code of the earlier steps has been
-taken by the PHY, and until ``master.code_pending`` is low. That flag is
-set while an override of the rank waits in the override buffer or in the
-code store's output register, or a tracking step of the rank waits at the
-step input or in that register. An override accepted before START, or a step
-of the tracker decided before the rank became untracked, can still be there
-when the run's first step begins, and would otherwise reach the PHY after
-the copy. The shadow then copies the rank's codes of the step's byte kind, its
-read DQS or write DQ delays and its read or write deskews into registers.
-CODE_DATA writes to a rank in training are refused and tracking leaves such
-a rank alone, so these are the values the PHY holds, including those set by
-an override, a tracking step or an aborted sweep. A phase of a step waits
-while the shadow is busy, so no sweep code of the step goes out before the
-held override.
+run) as a multiplexer over its flops. The copy follows the rule of the
+training interface specification, section 8.4. When a step begins, the
+shadow waits until the emitter has settled, so every code of the earlier
+steps has been taken by the PHY, and until ``master.code_pending`` from the
+code store is low. It then copies the rank's codes of the step's byte kind,
+its read DQS or write DQ delays and its read or write deskews into
+registers. CODE_DATA writes to a rank in training are refused and tracking
+leaves such a rank alone, so these are the values the PHY holds, including
+those set by an override, a tracking step or an aborted sweep. A phase of a
+step waits while the shadow is busy.
 
 The result jobs write the shadow value to a failing lane and the new value
 to the others. The final eye of a Vref step takes no new
