@@ -469,7 +469,7 @@ shows ERROR 6 with ERROR_INDEX 0 and IRQ MAP_ERROR is raised. ERROR shows 6
 until the next CTRL write with START or SOFT_RESET that is not refused with
 PSLVERR, or until a fatal error.
 
-An accepted START clears the failure map, which is the following state:
+An accepted START clears the following state of the failure map:
 
 - the failure log, with LOG_COUNT, LOG_DROPPED, SUPPRESSED and
   STATUS.LOG_FULL,
