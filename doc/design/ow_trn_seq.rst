@@ -143,21 +143,16 @@ the skip masks of the rank.
 
 A lane that fails keeps the codes it had before the step. The code store
 gives the sequencer every code of one rank (``master``, the rank of the
-run) as a multiplexer over its flops. When a step begins, the shadow waits
-until the emitter has settled, so every code of the earlier steps has been
-taken by the PHY, and until ``master.code_pending`` is low. That flag is
-set while an override of the rank waits in the override buffer or in the
-code store's output register, or a tracking step of the rank waits at the
-step input or in that register. An override accepted before START, or a step
-of the tracker decided before the rank became untracked, can still be there
-when the run's first step begins, and would otherwise reach the PHY after
-the copy. The shadow then copies the rank's codes of the step's byte kind, its
-read DQS or write DQ delays and its read or write deskews into registers.
-CODE_DATA writes to a rank in training are refused and tracking leaves such
-a rank alone, so these are the values the PHY holds, including those set by
-an override, a tracking step or an aborted sweep. A phase of a step waits
-while the shadow is busy, so no sweep code of the step goes out before the
-held override.
+run) as a multiplexer over its flops. The copy follows the rule of the
+training interface specification, section 8.4. When a step begins, the
+shadow waits until the emitter has settled, so every code of the earlier
+steps has been taken by the PHY, and until ``master.code_pending`` from the
+code store is low. It then copies the rank's codes of the step's byte kind,
+its read DQS or write DQ delays and its read or write deskews into
+registers. CODE_DATA writes to a rank in training are refused and tracking
+leaves such a rank alone, so these are the values the PHY holds, including
+those set by an override, a tracking step or an aborted sweep. A phase of a
+step waits while the shadow is busy.
 
 The result jobs write the shadow value to a failing lane and the new value
 to the others. The final eye of a Vref step takes no new
@@ -221,12 +216,15 @@ data enable reaches the PHY at least CODE_APPLY_CYCLES after the code.
 =========
 
 The window counter counts while INTERVAL is not 0 and some rank is tracked,
-and holds when it reaches INTERVAL. A due window waits for the end of a run.
-It picks the next tracked rank after the last window that ran, lets the
-tracker's tracked bytes settle for one cycle and requests the DFI with
-type 0, which restarts the counter, unless a START is taken in that cycle. After
-the grant it opens the training row, waits for ``window.latched``, writes
-the left probes of the tracked bytes, writes and reads back column 0, waits
+and holds when it reaches INTERVAL. A due window is taken in a cycle in
+which no run is busy and the sequencer takes no START, so it waits for the
+end of a run. It picks the next tracked rank after the last window that ran,
+lets the tracker's tracked bytes settle for one cycle and requests the DFI
+with type 0, which restarts the counter. A START that the sequencer takes
+after the window was taken does not stop the window, and its run requests
+the DFI after the window's hand-back or refusal (the training interface
+specification, section 9.4). After the grant the window opens the training
+row, waits for ``window.latched``, writes the left probes of the tracked bytes, writes and reads back column 0, waits
 until the left write's data enables are out (the left read is in the tag
 queue, which the command generator allows only after the write data, or the
 command generator is idle), writes the right probes, writes and reads back
