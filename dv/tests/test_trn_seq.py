@@ -95,6 +95,7 @@ class Channel:
         self.read_vref = [rng.randrange(16, 40) for _ in range(BYTES)]
         self.write_vref = rng.randrange(8, 40)
         self.dead_read_bits = set()
+        self.dead_write_bits = set()
         self.narrow_write_bits = set()
         self.dead_wl_bytes = set()
         self.dead_gate_bytes = set()
@@ -722,10 +723,14 @@ class Env:
                             found[bit] = 0
                 for bit in channel.clipped_read_bits:
                     clipped[bit] = 1
+            else:
+                for bit in channel.dead_write_bits:
+                    found[bit] = 0
             dut.eye_bit_clipped.value = pack(clipped, 1)
             if write and final:
                 for bit in channel.narrow_write_bits:
                     right[bit] = left[bit] + self.write_min - 2
+            byte_found = [int(any(found[byte * 8:byte * 8 + 8])) for byte in range(BYTES)]
         sweep["results_given"] = (found, left, right, deskew, byte_found, byte_code, halves)
         dut.eye_bit_found.value = pack(found, 1)
         dut.eye_bit_left.value = pack(left, CODE_W)
@@ -1575,4 +1580,161 @@ async def test_write_vref_restore(dut):
                 env.error(f"steps {steps:#x}: code {key} {value}, expected {start.get(key)} "
                           f"of the step's start")
                 break
+    env.finish()
+
+
+# ============================================================================
+# Lanes failing a step after an override
+# ============================================================================
+async def override_lanes(env, overrides, trained):
+    for key, value in overrides.items():
+        if trained.get(key) == value:
+            env.error(f"override of {key} to {value} equals its trained value")
+        await env.override(*key, value)
+
+
+async def run_with_failures(env, steps, fail_records):
+    env.sweeps = []
+    env.fail_records = []
+    await env.start_run(0x1, steps)
+    assert await env.wait_idle(TRAINING_TARGET), f"run of steps {steps:#x} did not end"
+    if int(env.dut.run_state.value) != STATE_FAILED:
+        env.error(f"state {int(env.dut.run_state.value)}, expected FAILED")
+    if env.fail_records != fail_records:
+        env.error(f"fail records {env.fail_records}, expected {fail_records}")
+
+
+def check_kept(env, overrides):
+    for key, value in overrides.items():
+        env.log.info("code %s: override %d, after the failing run %s", key, value,
+                     env.store.get(key))
+        if env.store.get(key) != value:
+            env.error(f"code {key}: {env.store.get(key)}, expected the override {value} the "
+                      f"PHY held when the step began")
+
+
+def check_skipped(env, step, lanes, skip_bytes, skip_bits):
+    """Every sweep after the failing step skips its lanes and transfers none of their codes."""
+    later = [sweep for sweep in env.sweeps if not sweep["window"] and sweep["step"] > step]
+    if not later:
+        env.error(f"no sweep after step {step}, so nothing shows the lanes skipped")
+    for sweep in later:
+        if sweep["byte_skip"] & skip_bytes != skip_bytes or \
+                sweep["bit_skip"] & skip_bits != skip_bits:
+            env.error(f"step {sweep['step']} sweep at {sweep['cycle']} skips bytes "
+                      f"{sweep['byte_skip']:#x} and bits {sweep['bit_skip']:#x}, expected "
+                      f"bytes {skip_bytes:#x} and bits {skip_bits:#x} among them")
+        moved = [code for code in codes_between(env, sweep["cycle"], sweep.get("end_cycle", 0))
+                 if code[1] == 0 and code[2:4] in lanes]
+        if moved:
+            env.error(f"step {sweep['step']} sweep at {sweep['cycle']} transferred "
+                      f"{len(moved)} codes of failed lanes, first {moved[0]}")
+    check_point_codes(env)
+
+
+def check_others(env, steps, failed, dropped=()):
+    expect = expected_codes(env, 0, steps)
+    for key, value in expect.items():
+        if key[1:] in failed or key in dropped:
+            continue
+        if env.store.get(key) != value:
+            env.error(f"code {key}: {env.store.get(key)}, expected {value}")
+
+
+@cocotb.test()
+async def test_read_eye_override_restore(dut):
+    """After a clean run, overrides move byte 2's read DQS code, the read deskews of its bits
+    and that of bit 45 off their trained values. In the next run byte 2 and bit 45 have no
+    passing point in RD_EYE. They must keep the override values and be skipped by the read
+    Vref scan and the final read eye."""
+    env = await new_env(dut, 104, bursts=4, read_vref=(20, 3, 4), phy_ready_rate=0.8)
+    channel = env.channels[0]
+    steps = (1 << STEP_RD_EYE) | (1 << STEP_RD_VREF)
+    await env.start_run(0x1, steps)
+    assert await env.wait_idle(TRAINING_TARGET), "clean run did not end"
+    if int(dut.run_state.value) != STATE_DONE:
+        env.error(f"clean run state {int(dut.run_state.value)}")
+
+    # Values no eye of the stub gives
+    byte, bit = 2, 45
+    overrides = {(0, CODE_RD_DQS, byte): 101, (0, CODE_RD_DESKEW, bit): 50}
+    for lane in range(byte * 8, byte * 8 + 8):
+        overrides[(0, CODE_RD_DESKEW, lane)] = 41 + lane % 8
+    await override_lanes(env, overrides, dict(env.store))
+
+    channel.dead_read_bits = set(range(byte * 8, byte * 8 + 8)) | {bit}
+    bits = 0xFF << (byte * 8) | 1 << bit
+    await run_with_failures(env, steps, [(0, STEP_RD_EYE, bits, 1 << byte)])
+    check_kept(env, overrides)
+    lanes = {key[1:] for key in overrides}
+    check_skipped(env, STEP_RD_EYE, lanes, 1 << byte, 1 << bit)
+    env.log.info("byte %d read Vref after the run %s", byte, env.store.get((0, CODE_RD_VREF,
+                                                                              byte)))
+    check_others(env, steps, lanes, dropped=((0, CODE_RD_VREF, byte),))
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_eye_override_restore(dut):
+    """After a clean run, overrides move byte 6's write DQ code, the write deskews of its bits
+    and that of bit 12 off their trained values. In the next run byte 6 and bit 12 have no
+    passing point in WR_EYE. They must keep the override values and be skipped by the write
+    Vref scan and the final write eye."""
+    env = await new_env(dut, 105, bursts=4, write_vref=(10, 0, 3, 4), phy_ready_rate=0.8)
+    channel = env.channels[0]
+    steps = (1 << STEP_WR_EYE) | (1 << STEP_WR_VREF)
+    await env.start_run(0x1, steps)
+    assert await env.wait_idle(TRAINING_TARGET), "clean run did not end"
+    if int(dut.run_state.value) != STATE_DONE:
+        env.error(f"clean run state {int(dut.run_state.value)}")
+
+    byte, bit = 6, 12
+    overrides = {(0, CODE_WR_DQ, byte): 101, (0, CODE_WR_DESKEW, bit): 50}
+    for lane in range(byte * 8, byte * 8 + 8):
+        overrides[(0, CODE_WR_DESKEW, lane)] = 41 + lane % 8
+    await override_lanes(env, overrides, dict(env.store))
+
+    channel.dead_write_bits = set(range(byte * 8, byte * 8 + 8)) | {bit}
+    bits = 0xFF << (byte * 8) | 1 << bit
+    await run_with_failures(env, steps, [(0, STEP_WR_EYE, bits, 1 << byte)])
+    check_kept(env, overrides)
+    lanes = {key[1:] for key in overrides}
+    check_skipped(env, STEP_WR_EYE, lanes, 1 << byte, 1 << bit)
+    check_others(env, steps, lanes)
+    env.finish()
+
+
+@cocotb.test()
+async def test_cycle_override_restore(dut):
+    """After a clean run, overrides move byte 3's leveled code, write DQ code and write
+    deskews off their trained values. In the next run, of WL_CYCLE and WR_EYE, no bit of
+    byte 3 passes at any candidate. Its candidates start from the overridden leveled code,
+    it must keep every override value, and WR_EYE must skip it."""
+    env = await new_env(dut, 106, bursts=4, phy_ready_rate=0.8)
+    channel = env.channels[0]
+    await env.start_run(0x1, (1 << STEP_WL) | (1 << STEP_WL_CYCLE) | (1 << STEP_WR_EYE))
+    assert await env.wait_idle(TRAINING_TARGET), "clean run did not end"
+    if int(dut.run_state.value) != STATE_DONE:
+        env.error(f"clean run state {int(dut.run_state.value)}")
+
+    byte = 3
+    overrides = {(0, CODE_WL, byte): channel.wl_fine[byte] + 5, (0, CODE_WR_DQ, byte): 101}
+    for lane in range(byte * 8, byte * 8 + 8):
+        overrides[(0, CODE_WR_DESKEW, lane)] = 41 + lane % 8
+    await override_lanes(env, overrides, dict(env.store))
+
+    # The candidates now start from cycle-selected codes, so each byte keeps its first one
+    channel.cycle_fail_bytes = {byte}
+    channel.cycle_select = [0] * BYTES
+    steps = (1 << STEP_WL_CYCLE) | (1 << STEP_WR_EYE)
+    await run_with_failures(env, steps, [(0, STEP_WL_CYCLE, 0, 1 << byte)])
+    cycle = [sweep for sweep in env.sweeps if sweep["mode"] == SWEEP_FIRST]
+    if len(cycle) != 1 or cycle[0]["base"][byte] != overrides[(0, CODE_WL, byte)]:
+        env.error(f"cycle select of byte {byte} from "
+                  f"{[sweep['base'][byte] for sweep in cycle]}, the PHY held "
+                  f"{overrides[(0, CODE_WL, byte)]}")
+    check_kept(env, overrides)
+    lanes = {key[1:] for key in overrides}
+    check_skipped(env, STEP_WL_CYCLE, lanes, 1 << byte, 0)
+    check_others(env, steps, lanes)
     env.finish()
