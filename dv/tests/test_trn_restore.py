@@ -296,12 +296,10 @@ async def restore_rd_vref(dut):
     await setup_training(env, steps=ALL_STEPS, sweep=CI_SWEEP, rd_vref=CI_RD_VREF,
                          wr_vref=CI_WR_VREF)
     await run_training(env, problems, timeout=1_000_000, expect=STATE_FAILED)
+    # The final read eye skips the failed byte, so none of its bits is set
     found = await masks(env, 0)
-    vref_bits, vref_bytes = found.pop(STEP_NAMES[STEP_RD_VREF], (0, 0))
-    check(vref_bytes == 1 << NARROW_BYTE, problems, f"RD_VREF fail bytes {vref_bytes:#x}")
-    check(vref_bits & ~(0xFF << (NARROW_BYTE * 8)) == 0, problems,
-          f"RD_VREF fail bits {vref_bits:#x} outside byte {NARROW_BYTE}")
-    check(not found, problems, f"other fail masks set: {found}")
+    want = {STEP_NAMES[STEP_RD_VREF]: (0, 1 << NARROW_BYTE)}
+    check(found == want, problems, f"fail masks {found}, expected {want}")
 
     held = env.core.settled_codes(0)
     copy = {kind: await env.read_code(0, kind, NARROW_BYTE) for kind in (CODE_RD_VREF,
