@@ -299,9 +299,10 @@ trn_restore_gate_step_in_flight      rank 0 tracked with GATE_THRESHOLD 1 under
                                      included
 trn_restore_rd_vref                  every step, byte 5 with 11-tap read eyes at
                                      its best read Vref (32) and every read Vref
-                                     set to 32 by override: RD_VREF fails byte 5
-                                     alone, which keeps read Vref 32 and the read
-                                     DQS code and deskews of RD_EYE (sample points
+                                     set to 32 by override: the RD_VREF mask holds
+                                     byte 5 and no bit, no other mask is set, and
+                                     the byte keeps read Vref 32 and the read DQS
+                                     code and deskews of RD_EYE (sample points
                                      within 1 tap)
 trn_restore_wr_vref and              every step, or every step but WR_EYE, byte 5
 _no_eye                              with 11-tap write eyes at every VrefDQ but the

@@ -324,6 +324,18 @@ trn_seq_write_vref_restore  a failed write Vref scan, with and without WR_EYE:
                             every byte failed and skipped by the final eye, no
                             write code from the final eye on, write codes of the
                             step's start
+trn_seq_read_eye_override   a clean run of RD_EYE and RD_VREF, overrides of byte
+                            2's read DQS code and deskews and of bit 45's deskew,
+                            then a run in which they have no passing point: the
+                            override values kept, the RD_EYE fail record, both
+                            lanes skipped and untouched by the later sweeps
+trn_seq_write_eye_override  as above for byte 6 and bit 12 in WR_EYE and WR_VREF,
+                            with write DQ codes and write deskews
+trn_seq_cycle_override      a clean run of WL, WL_CYCLE and WR_EYE, overrides of
+                            byte 3's leveled code, write DQ code and write
+                            deskews, then WL_CYCLE and WR_EYE with no candidate
+                            for the byte: candidates from the overridden code,
+                            every override value kept, the byte skipped by WR_EYE
 ==========================  =======================================================
 
 With the testbench's latencies (an op to its read data 12 cycles, the eye's
