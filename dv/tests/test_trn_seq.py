@@ -1723,9 +1723,11 @@ async def test_cycle_override_restore(dut):
         overrides[(0, CODE_WR_DESKEW, lane)] = 41 + lane % 8
     await override_lanes(env, overrides, dict(env.store))
 
-    # The candidates now start from cycle-selected codes, so each byte keeps its first one
+    # The candidates now start from cycle-selected codes, so each byte keeps its first one.
+    # The failing byte's result is set one CK off, so a restore that takes it is seen.
     channel.cycle_fail_bytes = {byte}
     channel.cycle_select = [0] * BYTES
+    channel.cycle_select[byte] = 1
     steps = (1 << STEP_WL_CYCLE) | (1 << STEP_WR_EYE)
     await run_with_failures(env, steps, [(0, STEP_WL_CYCLE, 0, 1 << byte)])
     cycle = [sweep for sweep in env.sweeps if sweep["mode"] == SWEEP_FIRST]
