@@ -142,6 +142,8 @@ class CtlModel:
         self.rogue = None
         self.rogue_done = []
         self.late_until = None
+        self.untaken = []
+        self.untaken_hold = 0
 
         # update interfaces
         self.ctrlupd_period = 0
@@ -534,7 +536,9 @@ class CtlModel:
                     if self.request_type == 3:
                         self.suspended = True
         elif t_state == "owned":
-            if not request:
+            if not request and cycle <= self.grants[-1] + 2:
+                self._untaken(cycle)
+            elif not request:
                 self.drive("phymstr_ack", 0)
                 self.ack = 0
                 self.master = "idle"
@@ -560,6 +564,20 @@ class CtlModel:
             if cycle >= self.late_until:
                 self.drive("phymstr_ack", 0)
                 self.master = "idle"
+
+    def _untaken(self, cycle):
+        """phymstr_req low in the first cycle of the ack or the cycle after:
+        the grant was not taken, so the refreshes postponed before the ack are
+        still owed. With untaken_hold the ack stays high that many cycles."""
+        self.untaken.append(cycle)
+        self.suspended = False
+        if self.untaken_hold:
+            self.master = "late"
+            self.late_until = cycle + self.untaken_hold
+            return
+        self.drive("phymstr_ack", 0)
+        self.ack = 0
+        self.master = "idle"
 
     def _settled(self, cycle):
         """Every command issued is complete: tRFC after REF, tRP after PRE."""

@@ -11,8 +11,8 @@ from trn_ctl import CTL_PORTS, GRANT_LATE, GRANT_REFUSE
 from trn_env import (CTRL_ABORT, CTRL_START, IRQ_ABORTED, IRQ_DONE, IRQ_FAILED, IRQ_NO_GRANT,
                      IRQ_PROTOCOL, REG, RESET, STATE_ABORTED, STATE_DONE, STATE_FAILED,
                      STATE_IDLE, STATE_NO_GRANT, STEP_NAMES, TrnEnv, sweep_value, vref_value)
-from trn_phy import (BEATS, BITS, CODE_PER_BIT, MR_MISSION, PHY_PORTS, SkewSet, Timing,
-                     model_self_check)
+from trn_phy import (ADDR_W, BEATS, BITS, CODE_PER_BIT, MR_MISSION, PHASES, PHY_PORTS, SkewSet,
+                     Timing, model_self_check)
 
 # DFI signals passed towards the PHY and back, with their widths
 TO_PHY = (("address", 68), ("bank", 8), ("bg", 8), ("act_n", 4), ("cs_n", 16), ("cke", 16),
@@ -522,6 +522,235 @@ async def abort_before_grant(dut):
           f"late ack after ABORT took the DFI: {status}, grants {env.ctl.grants}")
     check(env.core.count["commands"] == 0, problems,
           f"{env.core.count['commands']} DRAM commands with no grant")
+    report(env, problems, dut._log)
+
+
+# ABORT around the ack: first-high cycles of the ack relative to the access
+# cycle of the ABORT write. The untaken cases run first so that the request
+# of the next case checks the wait for the held ack to fall.
+ABORT_ACK_OFFSETS = (2, 3, -1, 0, 1)
+ABORT_ACK_DEBT    = 2
+ABORT_ACK_HOLD    = 40
+ACK_NEVER         = 1 << 40
+APB_WAITS         = 20
+DRAM_COMMANDS     = {0b000: "MRS", 0b001: "REF", 0b010: "PRE", 0b100: "WR", 0b101: "RD",
+                     0b111: "NOP", 0b110: "ZQ", 0b011: "RFU"}
+
+
+class HandshakeLog:
+    """phymstr_req, phymstr_ack, ABORT accesses and the commands the block
+    itself sent to the PHY, by the cycle in which they are sampled."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycle = 0
+        self.req = {}
+        self.ack = {}
+        self.aborts = []
+        self.commands = []
+        self.dram_owed = {}
+        cocotb.start_soon(self._run())
+
+    @staticmethod
+    def command_fields(dut, side):
+        return tuple(int(getattr(dut, f"{side}_dfi_{name}").value)
+                     for name in ("cs_n", "act_n", "address", "bank", "bg"))
+
+    async def _run(self):
+        dut = self.env.dut
+        core = self.env.core
+        controller_before = None
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            cycle = self.cycle
+            self.req[cycle] = int(dut.ctl_dfi_phymstr_req.value)
+            self.ack[cycle] = int(dut.ctl_dfi_phymstr_ack.value)
+            self.dram_owed[cycle] = core.debt(core.ranks[0], core.cycle * PHASES)
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and \
+                    int(dut.apb_pready.value) and int(dut.apb_pwrite.value) and \
+                    int(dut.apb_paddr.value) == REG["CTRL"] and \
+                    int(dut.apb_pwdata.value) & CTRL_ABORT:
+                self.aborts.append(cycle)
+
+            # a PHY command that is not the controller's of the cycle before
+            phy = self.command_fields(dut, "phy")
+            if phy[0] != 0xFFFF and phy != controller_before:
+                cs_n, act_n, address, _, _ = phy
+                for phase in range(PHASES):
+                    select = ~(cs_n >> (phase * 4)) & 0xF
+                    if not select:
+                        continue
+                    field = address >> (phase * ADDR_W) & 0x1FFFF
+                    kind = "ACT" if not act_n >> phase & 1 else DRAM_COMMANDS[field >> 14 & 7]
+                    if kind == "PRE" and field >> 10 & 1:
+                        kind = "PREA"
+                    self.commands.append((cycle, select, kind))
+            controller_before = self.command_fields(dut, "ctl")
+
+    def first_high(self, signal, start):
+        cycle = start
+        while cycle <= self.cycle and not signal.get(cycle):
+            cycle += 1
+        return cycle if cycle <= self.cycle else None
+
+    def first_low(self, signal, start):
+        cycle = start
+        while cycle <= self.cycle and signal.get(cycle):
+            cycle += 1
+        return cycle if cycle <= self.cycle else None
+
+
+async def abort_write_planned(env, log, offset):
+    """ABORT written on the pins so that its access cycle is four cycles on,
+    with the controller model's ack set to be first sampled high `offset`
+    cycles from that access cycle. Returns the planned access cycle."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    access = log.cycle + 4
+    env.ctl.ack_at = env.ctl.cycle + 3 + offset
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.apb_psel.value = 1
+    dut.apb_paddr.value = REG["CTRL"]
+    dut.apb_pwrite.value = 1
+    dut.apb_pwdata.value = CTRL_ABORT
+    dut.apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    written = len(log.aborts)
+    for _ in range(APB_WAITS):
+        await FallingEdge(dut.clk)
+        if len(log.aborts) > written:
+            break
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    return access
+
+
+async def wait_until(env, condition, limit, what, problems):
+    for _ in range(limit):
+        if condition():
+            return True
+        await RisingEdge(env.dut.clk)
+    problems.append(f"{what} not seen in {limit} cycles")
+    return False
+
+
+@cocotb.test()
+async def abort_ack_sweep(dut):
+    """ABORT written while the ack arrives: an ack first sampled high before
+    the cycle of the abort (two cycles after the write's access cycle) grants,
+    and the run pays its refresh debt, precharges and hands back. An ack first
+    high in that cycle or later grants nothing, sends no command, and the next
+    request waits for it to fall. Every case ends ABORTED."""
+    env = TrnEnv(dut, initial_debt=ABORT_ACK_DEBT, postpone=ABORT_ACK_DEBT, watchdog=200_000)
+    await env.reset()
+    await env.program_timing()
+    await short_run_setup(env, steps=0x01)
+    await env.write("REFRESH", 8 | ABORT_ACK_DEBT << 4)
+    env.ctl.grant_postponed = ABORT_ACK_DEBT
+    env.ctl.untaken_hold = ABORT_ACK_HOLD
+    env.ctl.ack_delay = ACK_NEVER
+    interval = -(-env.timing.t_refi // PHASES)
+    log = HandshakeLog(env)
+    problems = []
+
+    await env.start()
+    for index, offset in enumerate(ABORT_ACK_OFFSETS):
+        case = f"ack at a{offset:+d}"
+        granted = offset < 2
+        begin = log.cycle
+        untaken_before = len(env.ctl.untaken)
+        if not await wait_until(env, lambda: env.ctl.master == "drain" and
+                                env.ctl.ack_at is not None, 5000, f"{case}: controller drained",
+                                problems):
+            break
+        requested = log.first_high(log.req, begin - 1)
+        owed_before = env.ctl.debt[0]
+
+        access = await abort_write_planned(env, log, offset)
+        if not await wait_until(env, lambda: int(dut.irq.value), 5000, f"{case}: run end",
+                                problems):
+            break
+        end = log.cycle
+        status = await env.status()
+        irq_status = await env.read("IRQ_STATUS")
+
+        # cycles of the case
+        seen = log.aborts[-1] if log.aborts else None
+        ack = log.first_high(log.ack, requested)
+        if seen != access or ack is None or ack - access != offset:
+            problems.append(f"{case}: access cycle {seen} (planned {access}), ack first high "
+                            f"in {ack}, not at the planned offset")
+            continue
+        commands = [entry for entry in log.commands if begin <= entry[0] <= end]
+        check(status.state == STATE_ABORTED and not status.busy, problems,
+              f"{case}: run ended {status}")
+        check(irq_status & IRQ_RUN_END_MASK == IRQ_ABORTED, problems,
+              f"{case}: IRQ_STATUS {irq_status:#x}")
+        check(status.trackable & 1 == 0, problems, f"{case}: rank 0 trackable after ABORTED")
+
+        if granted:
+            # grant: the debt paid, PREA, then the hand-back
+            handback = log.first_low(log.req, ack)
+            check(log.req[ack] and log.req.get(ack + 1), problems,
+                  f"{case}: phymstr_req low in the grant cycle {ack} or the cycle after")
+            kinds = [kind for _, _, kind in commands]
+            refreshes = kinds.count("REF")
+            expected = ABORT_ACK_DEBT + (handback - ack) // interval
+            dut._log.info("%s: grant in cycle %d, hand-back in %d, commands %s", case, ack,
+                          handback, kinds)
+            check(handback - ack < interval, problems,
+                  f"{case}: {handback - ack} cycles from the grant to the hand-back")
+            check(refreshes == expected, problems,
+                  f"{case}: {refreshes} REF from the grant to the hand-back, expected {expected}")
+            check(set(kinds) <= {"REF", "PREA", "PRE"}, problems, f"{case}: commands {kinds}")
+            last_ref = max((i for i, kind in enumerate(kinds) if kind == "REF"), default=-1)
+            check("PREA" in kinds[last_ref + 1:], problems,
+                  f"{case}: no PREA after the debt was paid: {kinds}")
+            check(all(ack < cycle < handback for cycle, _, _ in commands), problems,
+                  f"{case}: command outside the grant")
+            owed_grant = log.dram_owed[ack]
+            owed_back = log.dram_owed[handback]
+            check(owed_back <= owed_before - ABORT_ACK_DEBT + 1, problems,
+                  f"{case}: DRAM owes {owed_back} at the hand-back, the controller acked with "
+                  f"{owed_before} postponed and GRANT_DEBT {ABORT_ACK_DEBT}")
+            check(owed_grant - owed_back >= ABORT_ACK_DEBT - 1, problems,
+                  f"{case}: DRAM owed {owed_grant} at the grant and {owed_back} at the hand-back")
+            check(len(env.ctl.untaken) == untaken_before, problems,
+                  f"{case}: the controller read the grant as not taken")
+        else:
+            # no grant: the request falls in the cycle after the abort
+            abort_cycle = access + 2
+            dut._log.info("%s: request up to cycle %d, ack first high in %d, commands %s", case,
+                          log.first_low(log.req, ack) - 1, ack, commands)
+            check(log.req.get(abort_cycle) == 1 and log.req.get(abort_cycle + 1) == 0, problems,
+                  f"{case}: phymstr_req {log.req.get(abort_cycle)} in the cycle of the abort, "
+                  f"{log.req.get(abort_cycle + 1)} in the next")
+            check(not commands, problems, f"{case}: block commands {commands[:8]}")
+            check(len(env.ctl.untaken) == untaken_before + 1, problems,
+                  f"{case}: the controller could not tell that the grant was not taken")
+            check(env.ctl.debt[0] >= owed_before, problems,
+                  f"{case}: controller owes {env.ctl.debt[0]}, {owed_before} at the ack")
+
+        if index + 1 == len(ABORT_ACK_OFFSETS):
+            break
+        await env.start()
+        if not granted:
+            # the next request waits for the held ack to fall
+            await wait_until(env, lambda: log.first_high(log.req, end + 1) is not None,
+                             5000, f"{case}: next request", problems)
+            held_end = log.first_low(log.ack, ack)
+            raised = log.first_high(log.req, end + 1)
+            dut._log.info("%s: ack held high to cycle %s, next request in %s", case,
+                          held_end and held_end - 1, raised)
+            check(held_end is not None and raised is not None and raised > held_end,
+                  problems, f"{case}: next request in cycle {raised}, ack held high until "
+                  f"{held_end}")
+    await env.cycles(100)
+    env.core.check_refresh(env.cycle)
     report(env, problems, dut._log)
 
 
