@@ -185,7 +185,8 @@ specification, one row per finding in that review's order. Row T41 comes
 from a review of the tracker's rule for the source of write DQ codes, and
 row T42 from a review of the restore of failing lanes. Rows T43 to T45 come
 from a review of the code channel, tracker and register changes that
-followed, with the review's cases shortened into listed tests. The table below
+followed, with the review's cases shortened into listed tests. Row T46 was
+found by a simulation of the RTL. The table below
 gives each failing case, its severity, the fix and the test or run that
 covers it. The unmarked tests are in the test lists and pass in
 ``make test``, except trn_track_write, which is a listed known issue. Tests
@@ -318,4 +319,10 @@ T45   Two read DQS overrides written about 32 cycles ahead of a   low          T
       tracking window's request. The second was offered, refused               read DQS or gate override, so the code channel refuses an
       by the 36-cycle spacing, and stayed offered through the                  offered override only for room or priority and the
       window's hold, so it reached the PHY inside the window.                  window's hold applies to every override not yet offered.
+T46   ABORT written one cycle before the controller's ack is      medium       A run whose withdrawal meets an ack taken in the same       trn_abort_ack_sweep
+      first sampled high. The DFI handshake took the ack in the                cycle keeps its request up and takes the grant with the
+      cycle in which the run decided to withdraw its request, so               abort pending, so it pays the debt, precharges and hands
+      phymstr_req stayed high two cycles and the block handed                  back (training interface specification, sections 3.3 and
+      back with no command. The controller counted the grant as                8.6). The sequencer's checker requires a DRAM command
+      taken, and the refresh debt was not paid.                                between every grant and the fall of its request.
 ====  ==========================================================  ===========  ==========================================================  ==============================================

@@ -67,7 +67,6 @@ weakness  Hand-over model cut down            The Murphi model of the hand-over 
 weakness  Run codes after the hand-back       A run can end with up to two of its codes still waiting in the code output register, because the transfer wait before a hand-back applies only to tracking windows. With a PHY that takes each code 15 cycles after it is presented, the last write DQ code of a WR_EYE run reached the PHY 16 cycles after the hand-back (trn_override_run_end). Until then STATUS shows the run ended while CODE_DATA and the PHY still hold the previous value of that code. The tracker counts such codes when they arrive.
 weakness  Returns with no tag                 A burst that returns while the tag queue is empty (only after a block reset or a protocol fault) goes to the controller and is also shown to the eye unit and the tracker with a zero tag, so the tracker can count it as a vote of a rank-0 controller read.
 weakness  Controller read rank queue          The DFI path keeps the ranks of up to 32 decoded controller reads. A 33rd read in flight is lost without a protocol error, and only the first RD of a DFI cycle is decoded.
-weakness  ABORT one cycle before an ack       An ack first sampled high in the cycle after the access cycle of an ABORT write finds the run already withdrawn, yet the DFI handshake takes it: ``phymstr_req`` stays high in that cycle and the next and falls in the third cycle after the access cycle. A controller that keeps the contract of the training interface specification, section 3.3, counts the grant as taken, but the block hands back without a command, so the refresh debt is not paid and the controller resumes with one refresh counted as postponed while the DRAM still owes those postponed before the ack. A run with the ack in that cycle, kept in no test list, saw no DRAM command and STATE ABORTED, while acks one cycle earlier or later behaved as specified. No test covers the case.
 weakness  Trainer data at the controller      The DFI path registers every returned burst toward the controller, so the data of the block's own reads appears on ctl_dfi_rddata while ctl_dfi_rddata_valid is low.
 weakness  Override in flight at START         trn_restore_gate_override_in_flight reaches the case only by timing. With seed 38 the second override reaches the PHY about four cycles after the point where the shadow would copy without the override flag, so a faster grant or a slower START write can let the test pass on a design without the flag. The test checks that the override reaches the PHY after START, but not that it arrives after the step begins.
 weakness  ABORT during a restore              An ABORT that arrives after a step has recorded its fail mask but before its last restore job leaves a failed byte with its codes only partly restored, because the step goes to its end at the next phase. In WL_CYCLE (phases 5 to 7) the WL code can be restored while the write DQ code and the write deskews are not, and in RD_VREF (phases 7 and 8) the read Vref while the read DQS delay is not. The run ends ABORTED with no rank trackable. The training interface specification, section 8.6, leaves the codes of an interrupted sweep as last transferred, but does not say whether a restore after the sweep has ended must complete. The case was found by reading the sequencer and was not simulated.

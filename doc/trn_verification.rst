@@ -148,7 +148,10 @@ every read with its own record of the writes. It refreshes every tREFI with a
 programmable postponement. On ``phymstr_req`` it may issue a few more column
 commands, precharges every bank, and acks (or refuses, or acks only after the
 request was withdrawn). It suspends its refresh schedule from the ack of a
-training request to the hand-back and resumes with nothing owed. On demand it
+training request to the hand-back and resumes with nothing owed. A request
+that falls in the first cycle of its ack or the cycle after is a grant not
+taken, and the model then keeps the refreshes it had postponed and can hold
+its ack high for a set number of cycles. On demand it
 drives one command or write enable while the block owns the DFI. It also runs
 ctrlupd requests and answers phyupd requests.
 
@@ -211,6 +214,13 @@ trn_block_reset_owned                reset while a run owns the DFI: run lost,
 trn_abort_before_grant               ABORT with the request waiting: ABORTED, a
                                      later ack grants nothing; START with ABORT
                                      in one write starts nothing
+trn_abort_ack_sweep                  ABORT with the ack first high from one cycle
+                                     before to three cycles after the write's
+                                     access cycle: acks before the cycle of the
+                                     abort grant, pay the debt, precharge and
+                                     hand back; later acks grant nothing, send no
+                                     command and hold off the next request until
+                                     they fall; ABORTED in every case
 trn_refresh_grant_debt               eight refreshes postponed at the ack
 trn_refresh_grant_no_postponed       none postponed with GRANT_DEBT 8
 trn_refresh_pull_in                  GRANT_DEBT 0, eight pulled in before a mode
@@ -362,8 +372,8 @@ tests in parallel) on the design before the restore, code-source and tracker
 changes. All 30 tests of that time passed. The sum of the test times was about
 550 s and the longest test took about 53 s. The same 30 tests also passed with
 ``python3 dv/run.py --sim verilator``, which the coverage runs use.
-``trn_irq_status_other_access``, added to ``trn-top`` later, is not among
-them.
+``trn_irq_status_other_access`` and ``trn_abort_ack_sweep``, added to
+``trn-top`` later, are not among them.
 
 The bound checkers are held off in reset and in the first cycle after it.
 RD_VREF sweeps the read eye with the read DQS code at each Vref point

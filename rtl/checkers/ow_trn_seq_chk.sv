@@ -91,6 +91,25 @@ module ow_trn_seq_chk
   ))
   else $error("request dropped before the release conditions held");
 
+  // The controller reads a request that falls in the ack's cycle or the next
+  // as a grant not taken, so every grant carries a DRAM command
+  logic commanded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !granted) begin
+      commanded <= 1'b0;
+    end else if (op_taken && (ops_op.kind != OP_WAIT)) begin
+      commanded <= 1'b1;
+    end
+  end
+
+  a_command_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+      granted && !request && $past(
+      request
+  ) |-> commanded)
+  else $error("request of a grant dropped with no command");
+
   a_request_type :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) request && $past(
       request

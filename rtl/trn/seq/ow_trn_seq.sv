@@ -198,8 +198,13 @@ module ow_trn_seq
             run_fsm <= R_RELEASE;
           end
         end
+        // The handshake can take an ack in the cycle in which the withdrawal
+        // is decided, and shows the grant one cycle later. Such a run holds
+        // its request and goes back to take the grant with the abort pending.
         R_WITHDRAW, R_RELEASE: begin
-          if (!own.granted) begin
+          if ((run_fsm == R_WITHDRAW) && own.granted) begin
+            run_fsm <= R_REQUEST;
+          end else if (!own.granted) begin
             run.training <= '0;
             run_fsm <= R_IDLE;
             // A rank of the run is trackable afterwards only when it ran
@@ -239,7 +244,8 @@ module ow_trn_seq
   // ==========================================================================
   // Ownership
   // ==========================================================================
-  assign run_request = (run_fsm == R_REQUEST) || (run_fsm == R_RUN);
+  assign run_request = (run_fsm == R_REQUEST) || (run_fsm == R_RUN) ||
+      ((run_fsm == R_WITHDRAW) && own.granted);
   assign own.request = run_request || window_request;
   assign own.request_type = window_busy ? TYPE_WINDOW : TYPE_TRAINING;
 
