@@ -148,7 +148,10 @@ every read with its own record of the writes. It refreshes every tREFI with a
 programmable postponement. On ``phymstr_req`` it may issue a few more column
 commands, precharges every bank, and acks (or refuses, or acks only after the
 request was withdrawn). It suspends its refresh schedule from the ack of a
-training request to the hand-back and resumes with nothing owed. On demand it
+training request to the hand-back and resumes with nothing owed. A request
+that falls in the first cycle of its ack or the cycle after is a grant not
+taken, and the model then keeps the refreshes it had postponed and can hold
+its ack high for a set number of cycles. On demand it
 drives one command or write enable while the block owns the DFI. It also runs
 ctrlupd requests and answers phyupd requests.
 
@@ -211,6 +214,13 @@ trn_block_reset_owned                reset while a run owns the DFI: run lost,
 trn_abort_before_grant               ABORT with the request waiting: ABORTED, a
                                      later ack grants nothing; START with ABORT
                                      in one write starts nothing
+trn_abort_ack_sweep                  ABORT with the ack first high from one cycle
+                                     before to three cycles after the write's
+                                     access cycle: acks before the cycle of the
+                                     abort grant, pay the debt, precharge and
+                                     hand back; later acks grant nothing, send no
+                                     command and hold off the next request until
+                                     they fall; ABORTED in every case
 trn_refresh_grant_debt               eight refreshes postponed at the ack
 trn_refresh_grant_no_postponed       none postponed with GRANT_DEBT 8
 trn_refresh_pull_in                  GRANT_DEBT 0, eight pulled in before a mode
