@@ -1555,6 +1555,42 @@ async def share_worder_newer_head(dut):
 
 
 @cocotb.test()
+async def share_limit_worder_held(dut):
+    """A CPU write head at its ID limit, whose earlier write waits for W behind a TM
+    fragment that TM holds back, does not starve BIST reads."""
+    env = await start_share(dut, 73)
+    env.ctrl.queue_limit = 1 << 30
+    tm, cpu = env.masters
+
+    # 62 CPU writes of one ID, their B kept back past the measurement
+    env.ctrl.latency = (3000, 3000)
+    cpu.writes_planned = [burst(4, address(0, 3000 + k), 0) for k in range(62)]
+    await env.run(300)
+    if env.ctrl.aw_order or cpu.w_bursts:
+        env.fail("CPU writes not all at the controller")
+    env.ctrl.latency = (4, 20)
+
+    # TM fragment granted with its first W beat, the second held back
+    await hold_after_first_beat(env, tm, 1, 50)
+    if not env.ctrl.aw_order or not tm.w_bursts:
+        env.fail("held TM write not taken by the controller")
+
+    # The 63rd write queues its beat behind TM, the 64th waits at the ID limit
+    cpu.writes_planned += [burst(4, address(0, 3100), 0), burst(4, address(0, 3101), 0)]
+    await env.run(100)
+    cpu_index = PORTS.index("cpu_axi")
+    if len(env.ctrl.aw_order) != 2 or cpu.w_bursts \
+            or not (value(dut.probe_aw_held) >> cpu_index) & 1:
+        env.fail("CPU write head not held at its ID limit with its W beat in the port")
+
+    await bist_grants(env, "r", 2000, "share_limit_worder_held", low=500,
+                      reason="with the ID-limited head's W behind held back W")
+    tm.w_rate = 1.0
+    await env.drain()
+    env.finish("share_limit_worder_held")
+
+
+@cocotb.test()
 async def bucket_wait_bound(dut):
     """Wait bound with the BIST saturating at share 255/256 and 32/256."""
     env = Env(dut, seed=38)

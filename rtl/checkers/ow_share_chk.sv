@@ -466,12 +466,18 @@ module ow_share_chk
   logic [PORTS-1:0] initiator_w_held;
   logic [PORTS-1:0] due_w_held;
   logic             next_w_withheld;
+  logic             next_w_was_withheld;
   logic [PORTS-1:0] r_untaken;
   logic [PORTS-1:0] b_untaken;
   logic [PORTS-1:0] ar_holds_refill;
   logic [PORTS-1:0] aw_holds_refill;
 
   assign controller_w_held = ddr_wvalid && !ddr_wready;
+
+  // The ID limit and local responder terms see held back W one cycle late
+  always_ff @(posedge clk) begin
+    next_w_was_withheld <= rst_n && next_w_withheld;
+  end
 
   always_comb begin
     // A head lacks its first beat while no beat waits unclaimed. The W beats
@@ -511,10 +517,12 @@ module ow_share_chk
         aw_holds_refill[p] &= !b_ctrl_untaken && (controller_w_held || !next_w_withheld);
       end
       if (!aw_seq_room[p]) begin
-        aw_holds_refill[p] &= !b_untaken[p] && !initiator_w_held[p];
+        aw_holds_refill[p] &= !b_untaken[p] && !initiator_w_held[p]
+            && !(next_w_was_withheld && !controller_w_held);
       end
       if (aw_refuse[p] && !b_local_room[p]) begin
-        aw_holds_refill[p] &= b_local_waiting[p] && !b_untaken[p] && !initiator_w_held[p];
+        aw_holds_refill[p] &= b_local_waiting[p] && !b_untaken[p] && !initiator_w_held[p]
+            && !(next_w_was_withheld && !controller_w_held);
       end
     end
   end

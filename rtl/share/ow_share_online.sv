@@ -249,6 +249,8 @@ module ow_share_online
   logic             two_tokens;
   logic             ar_stage_held;
   logic             aw_stage_held;
+  logic             worder_was_withheld;
+  logic             order_hold;
   logic [PORTS-1:0] r_own_hold;
   logic [PORTS-1:0] b_own_hold;
   logic [PORTS-1:0] ar_holds_refill;
@@ -257,9 +259,24 @@ module ow_share_online
   assign ar_stage_held = ar_stage_room || !r_ctrl_untaken;
   assign aw_stage_held = aw_stage_room || (!b_ctrl_untaken && (ddr_w_held || !worder_withheld));
 
+  // Held back W due next, for the ID limit and local responder terms. The
+  // flop keeps the initiator's WVALID off a second path into the refill
+  // select. Its lag costs the BIST the first idle token of a hold and gives
+  // it one in the cycle the initiator resumes, in which the resumed beat has
+  // not yet left the port.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      worder_was_withheld <= 1'b0;
+    end else begin
+      worder_was_withheld <= worder_withheld;
+    end
+  end
+
+  assign order_hold = worder_was_withheld && !ddr_w_held;
+
   for (genvar p = 0; p < PORTS; p++) begin : g_refill
     assign r_own_hold[p] = r_untaken[p] || r_ctrl_untaken;
-    assign b_own_hold[p] = b_untaken[p] || b_ctrl_untaken || w_withheld[p];
+    assign b_own_hold[p] = b_untaken[p] || b_ctrl_untaken || w_withheld[p] || order_hold;
 
     assign ar_holds_refill[p] = ar_valid[p]
         && (ar_refuse[p] || ar_stage_held)
