@@ -931,7 +931,10 @@ first W beat not at the port  the controller holds back a W beat and the
 ID at the outstanding limit   the initiator leaves no response of that channel
                               untaken, no untaken response stops the
                               controller's response channel and, for a write,
-                              the initiator does not hold back W
+                              the initiator does not hold back W and either the
+                              controller holds back a W beat or the W beats due
+                              next were not held back by their initiator in the
+                              cycle before
 local responder full          as for the ID limit, while the responder sends
                               none of its answers
 ============================  ================================================
@@ -950,14 +953,16 @@ that port, a granted fragment of the port lacks W beats and no W beat waits
 in the port. Beats that wait in the port and a newer head without its beat do
 not count. A full local responder that sends none of its answers is waiting
 for controller responses of their IDs, or for W beats that the initiator
-holds back. Controller backpressure therefore never refills the bucket. An
-initiator that holds back W or leaves its responses untaken cannot starve the
-BIST through the fragments of its own port or through a full controller
-stage. A write head of the other port at its ID limit, or refused behind a
-full local responder, whose W beats wait in the write-order queue behind a
-fragment of that initiator, still holds back the refill. That initiator can
-then keep idle tokens from the BIST until it sends W (Known issues, section
-2).
+holds back. An initiator that holds back W or leaves its responses untaken
+cannot starve the BIST through the fragments of either port or through a
+full controller stage. Controller backpressure does not refill the bucket,
+with two exceptions. A write head that waits for W lets the bucket gain a
+whole token in a cycle in which the W data stage at the controller port is
+empty for a moment. A full controller stage does not hold back the refill
+while the W beats due next are held back by their initiator, or while an
+untaken response stops the controller's response channel, even where the
+controller's own queue is full (Known issues, section 2, "Idle refill in W
+gaps" and "Full stage behind an initiator").
 
 A BIST grant needs a whole token. The BIST can be granted on one channel in
 consecutive cycles while tokens last, so with no mission traffic and SHARE

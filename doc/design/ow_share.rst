@@ -494,7 +494,8 @@ write-order queue full      ``worder_room``        ``w_held``
 (forwarded head)
 ID at its limit             ``ar_seq_room``,       not ``untaken``, not
                             ``aw_seq_room``        ``ctrl_untaken`` and, for
-                                                   AW, not ``w_withheld``
+                                                   AW, not ``w_withheld`` and
+                                                   not ``order_hold``
 local responder full        ``r_local_room``,      as the ID limit, and the
 (refused head)              ``b_local_room``       responder's ``waiting``
 ==========================  =====================  ============================
@@ -528,19 +529,28 @@ back W from starving the BIST through the other port, whose beats and heads
 then wait behind its granted fragment while the controller's W channel is
 empty. A controller may also keep AWREADY low until it has the W beats of
 earlier writes, so a full AW stage behind held back W counts as the
-initiator's hold. A port that leaves R or B untaken stops that controller
-channel for every source (section 11), and the controller's request queue
-then fills, so ``ctrl_untaken`` exempts the heads of both ports. The
-alternation rule counts only heads that take part in arbitration.
+initiator's hold. A write head at its ID limit, or refused behind a full
+local responder, likewise does not hold back the refill while the W beats
+due next are held back (``order_hold``), because the beats of its own
+earlier writes may wait in the write-order queue behind that fragment. A
+port that leaves R or B untaken stops that controller channel for every
+source (section 11), and the controller's request queue then fills, so
+``ctrl_untaken`` exempts the heads of both ports. The alternation rule
+counts only heads that take part in arbitration.
 
 The port's ``wvalid``, ``rready`` and ``bready`` and the controller's
 ``wready`` reach the refill select through a few gates, alongside the path
 of ``wready`` through the W beat gain. ``ctrl_untaken`` adds the route
 decode of the registered response head, and ``worder_withheld`` a 2-way
 select by the registered queue head. ``w_due_withheld`` is an AND of
-``wready``, ``wvalid`` and three flops (disposition queue valid and the two W
-register valids), which is shallower than the balance compare it replaced in
-that term. The other terms come from flops or from a compare of the
+``wready``, ``wvalid`` and three flops (disposition queue valid and the two
+W register valids), which is shallower than the balance compare it replaced
+in that term. ``order_hold`` is ``worder_withheld`` of the cycle before,
+from a flop, and not ``w_held``, so the port's ``wvalid`` takes no second
+path into the refill select through the ID limit and local responder terms.
+The lag costs the BIST the first idle token of a hold and gives it one in
+the cycle the initiator resumes, in which the resumed beat has not yet left
+the port. The other terms come from flops or from a compare of the
 registered W beat balance.
 
 A BIST grant needs a whole token, which the grant logic reads as a non-zero
@@ -755,6 +765,11 @@ Test                            Case
 ``share_worder_newer_head``     as ``share_worder_sent``, with a 1-beat TM write
                                 after each 2-beat one whose W waits 40 cycles,
                                 checked while only that newer write lacks W
+``share_limit_worder_held``     a TM write granted with its first W beat and
+                                the rest held back, 62 CPU writes of one ID at
+                                the controller, a 63rd whose W beat waits behind
+                                the TM fragment and a 64th at the ID limit, BIST
+                                reads granted at least 500 times in 2,000 cycles
 ``bucket_wait_bound``           BIST saturating at share 255 and 32, three weight
                                 pairs, longest grant wait
 ``window_moves``                twelve commits that move, shrink, remove and add
