@@ -1591,6 +1591,44 @@ async def share_limit_worder_held(dut):
 
 
 @cocotb.test()
+async def share_local_worder_held(dut):
+    """A refused CPU write behind a full local responder, whose slot waits for a
+    write held behind a TM fragment that TM holds back, does not starve BIST reads."""
+    env = await start_share(dut, 74)
+    env.ctrl.queue_limit = 1 << 30
+    tm, cpu = env.masters
+
+    # A slow CPU write and three refused writes of its ID behind it
+    env.ctrl.latency = (3000, 3000)
+    cpu.writes_planned = [burst(5, address(0, 3000), 0)]
+    cpu.writes_planned += [burst(5, address(1, 10 + k), 0) for k in range(3)]
+    await env.run(100)
+    if env.ctrl.aw_order or cpu.w_bursts:
+        env.fail("slow CPU write not at the controller")
+    env.ctrl.latency = (4, 20)
+
+    await hold_after_first_beat(env, tm, 1, 50)
+    if not env.ctrl.aw_order or not tm.w_bursts:
+        env.fail("held TM write not taken by the controller")
+
+    # A write of the ID whose beat waits behind TM fills the responder's last
+    # slot with the next refused write, and a third waits for a slot
+    cpu.writes_planned += [burst(5, address(0, 3001), 0), burst(5, address(1, 13), 0),
+                           burst(5, address(1, 14), 0)]
+    await env.run(100)
+    cpu_index = PORTS.index("cpu_axi")
+    if len(env.ctrl.aw_order) != 2 or cpu.w_bursts \
+            or not (value(dut.probe_aw_held) >> cpu_index) & 1:
+        env.fail("refused CPU write not held behind a full local responder")
+
+    await bist_grants(env, "r", 2000, "share_local_worder_held", low=500,
+                      reason="with the refused head's responder behind held back W")
+    tm.w_rate = 1.0
+    await env.drain()
+    env.finish("share_local_worder_held")
+
+
+@cocotb.test()
 async def bucket_wait_bound(dut):
     """Wait bound with the BIST saturating at share 255/256 and 32/256."""
     env = Env(dut, seed=38)
