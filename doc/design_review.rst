@@ -171,8 +171,8 @@ No.   Failing case                                                Severity     F
       because the port's W beat balance was not positive. A full               checker derives the term from its own W beat counts.
       AW stage then stopped holding back the refill, and
       controller backpressure alone gave whole tokens.
-48    A write head at its ID limit, or refused behind a full      high         The ID-limit and local-responder terms of AW heads do not   share_win_share_limit_worder_held
-      local responder, whose earlier writes' W beats waited in                 hold back the refill while the W beats due next were held
+48    A write head at its ID limit, or refused behind a full      high         The ID-limit and local-responder terms of AW heads do not   share_win_share_limit_worder_held,
+      local responder, whose earlier writes' W beats waited in                 hold back the refill while the W beats due next were held   share_win_share_local_worder_held
       the write order behind a fragment of the other port that                 back by their initiator in the cycle before and the
       its initiator held back, still held back the refill. That                controller holds no W beat. A flop keeps the port's WVALID
       initiator kept idle tokens from the BIST until it sent W.                off a second path into the refill select. The checker

@@ -770,6 +770,12 @@ Test                            Case
                                 the controller, a 63rd whose W beat waits behind
                                 the TM fragment and a 64th at the ID limit, BIST
                                 reads granted at least 500 times in 2,000 cycles
+``share_local_worder_held``     a TM write held back as above, a slow CPU write
+                                and three refused writes of its ID, a CPU write
+                                of that ID whose W beat waits behind the TM
+                                fragment, a refused write in the last local
+                                slot and one more refused write waiting, BIST
+                                reads granted at least 500 times in 2,000 cycles
 ``bucket_wait_bound``           BIST saturating at share 255 and 32, three weight
                                 pairs, longest grant wait
 ``window_moves``                twelve commits that move, shrink, remove and add
@@ -814,6 +820,8 @@ reads, ``share_withheld_stage_full`` 1,073 BIST reads and
 ``share_untaken_other_port`` 1,070 BIST writes in 2,000 cycles.
 ``share_local_waiting`` granted 3 BIST reads while the refused reads waited.
 Run alone, ``share_limit_first_beat`` granted 8 BIST reads in 600 cycles.
+Run by the same runner on their own, ``share_limit_worder_held`` and
+``share_local_worder_held`` each gave 1,071 BIST reads in 2,000 cycles.
 
 In ``drain_counts`` the drains ended 3 cycles after the controller
 returned the last fragment forwarded before the commit.
