@@ -187,6 +187,129 @@ async def override_in_grant(dut):
 
 
 # ============================================================================
+# Override refused by a held tracking step at a window's request
+# ============================================================================
+READ_BIAS      = 4
+READ_THRESHOLD = 8
+BIAS_LEAD      = 32
+ATTEMPTS       = 14
+
+
+@cocotb.test()
+async def override_refused_at_request(dut):
+    """Every write eye is 61 taps wide around 60. The PHY takes each code 15
+    cycles after it is presented. From 300 to 14 cycles before each
+    attempt's window request the controller reads rank 0 back to back, with
+    READ_THRESHOLD 8 and gate steps off, and it is idle at the request, so
+    it acks at once. 32 cycles before the request one byte's read eye is
+    moved 4 taps, so a read DQS step of that byte follows. 30 cycles before
+    the request two overrides that keep their codes are written, a write DQ
+    code of that byte, then its read DQS code, which waits behind the first
+    in the output register. Once a read DQS step of that byte waits behind
+    it (the code channel's lane hold, read from the design), or 5 cycles
+    before the request, an override of the next byte's write DQ code, 3
+    taps up, is written. While the step waits the override is refused, and
+    when the read DQS override is transferred after the grant the step is
+    dropped and the output register is empty for a cycle with the override
+    still offered. In every attempt the override must end in the PHY and
+    the master copy, the window's probes of its byte must be centered on
+    one value, and the next window's probes must be centered on the
+    override, so that the tracker's center holds it. At least one attempt
+    must reach the case."""
+    problems = []
+    skews = flat_skews(int(cocotb.RANDOM_SEED), 30)
+    env, windows = await tracked_rank(dut, skews, interval=SLOW_INTERVAL,
+                                      ready_probability=1.0)
+    env.core.code_delay = PHY_DELAY
+    await env.write("TRACK_CTRL", READ_THRESHOLD | 0 << 8 | 4 << 16)
+    env.ctl.write_share = 0.0
+    held_lane = dut.u_codes.step_lane_held
+
+    reached = 0
+    for attempt in range(ATTEMPTS):
+        read_byte = attempt % (BYTES - 1)
+        byte = read_byte + 1
+        due = windows.next_request(400)
+        while env.cycle < due - 300:
+            await RisingEdge(dut.clk)
+        env.ctl.traffic = True
+        while env.cycle < due - BIAS_LEAD:
+            await RisingEdge(dut.clk)
+        for bit in range(read_byte * 8, read_byte * 8 + 8):
+            skews.read_center[0][bit] += READ_BIAS if attempt % 2 else -READ_BIAS
+        while env.cycle < due - 30:
+            await RisingEdge(dut.clk)
+
+        # write DQ and read DQS overrides at their present codes, then the
+        # override under test once a step waits behind them
+        codes = env.core.settled_codes(0)
+        begun = env.cycle
+        await env.write_code(0, CODE_WR_DQ, read_byte, codes[CODE_WR_DQ][read_byte])
+        await env.write_code(0, CODE_RD_DQS, read_byte, codes[CODE_RD_DQS][read_byte])
+        old = env.core.settled_codes(0)[CODE_WR_DQ][byte]
+        value = old + 3
+        await env.write("CODE_SEL", byte | CODE_WR_DQ << 8)
+
+        # an idle controller acks the window's request at once
+        while env.cycle < due - 14:
+            await RisingEdge(dut.clk)
+        env.ctl.traffic = False
+        while env.cycle < due - 5 and not int(held_lane.value):
+            await RisingEdge(dut.clk)
+        behind = int(held_lane.value) == 1
+        held_at = env.cycle
+        await env.write("CODE_DATA", value)
+
+        while True:
+            moved = transfers(env, byte, begun, env.cycle)
+            transfer = next((cycle for cycle, code in moved if code == value), None)
+            if transfer is not None and windows.after(transfer) is not None:
+                break
+            await env.cycles(16)
+        grant, release = windows.after(transfer)
+        request = next(cycle for cycle in windows.requests if cycle > begun)
+        await env.cycles(8)
+        read_move = next((cycle for cycle, rank, kind, index, _ in env.core.code_log
+                          if rank == 0 and kind == CODE_RD_DQS and index == read_byte and
+                          cycle >= begun), None)
+        window = [code for cycle, code in transfers(env, byte, transfer + 1, release)]
+        held = env.core.settled_codes(0)[CODE_WR_DQ][byte]
+        copy = await env.read_code(0, CODE_WR_DQ, byte)
+        # the centers can be latched up to three cycles after the read DQS
+        # override's transfer
+        case = behind and read_move is not None and grant - 3 <= read_move < transfer
+        reached += case
+        dut._log.info("attempt %d: request %d, step held %s (cycle %d), read DQS override of "
+                      "byte %d transferred in cycle %s, write DQ override of byte %d from %d to "
+                      "%d in cycle %d, window grant %d release %d, window codes %s, PHY %d, "
+                      "master copy %d%s", attempt, request, behind, held_at, read_byte,
+                      read_move, byte, old, value, transfer, grant, release, window, held, copy,
+                      ", refused at the window's latch" if case else "")
+        centered = len(window) == 3 and window[0] + window[1] == 2 * window[2] and \
+            window[2] in (old, value)
+        check(centered and held == value and copy == value, problems,
+              f"attempt {attempt}: write DQ override of byte {byte} from {old} to {value} "
+              f"transferred in cycle {transfer} (window grant {grant}), window codes {window}, "
+              f"PHY {held}, master copy {copy}")
+
+        # the next window probes around the override
+        while windows.after(release) is None:
+            await env.cycles(50)
+        grant, release = windows.after(release)
+        await env.cycles(8)
+        window = [code for cycle, code in transfers(env, byte, grant, release)]
+        check(window == [value - OFFSET, value + OFFSET, value], problems,
+              f"attempt {attempt}: next window codes of byte {byte} {window}, expected probes "
+              f"around {value}")
+
+    env.ctl.traffic = False
+    dut._log.info("%d of %d attempts had the override refused at the window's latch", reached,
+                  ATTEMPTS)
+    check(reached > 0, problems, "no write DQ override was refused at a window's latch")
+    report(env, problems, dut._log)
+
+
+# ============================================================================
 # Overrides at a probe's value or at the present value
 # ============================================================================
 @cocotb.test()
