@@ -1164,8 +1164,10 @@ async def write_bench(dut, seed, **options):
 
 @cocotb.test()
 async def test_late_dq_override(dut):
-    """An override still waiting for the PHY when a window opens is in its centers."""
-    env, check = await write_bench(dut, 1806)
+    """An override still waiting for the PHY when a window opens is in its
+    centers, and it is the trained value: with WRITE_LIMIT 1, a move of one
+    tap up from the last override (62) is decided and the next is flagged."""
+    env, check = await write_bench(dut, 1806, write_limit=1)
     await load_write_codes(env, 0, 60)
 
     # Byte 4 from 60 to 62, presented before the window opens and taken by
@@ -1184,6 +1186,17 @@ async def test_late_dq_override(dut):
                       f"{left[byte]} {right[byte]}, decided {decided[byte]}")
         if env.model.write_trained[0][byte] != expected:
             env.error(f"trained value {env.model.write_trained[0][byte]} in the model")
+
+    # Trained value of the design, through its drift limit
+    left_fails = [index != byte for index in range(BYTES)]
+    moves = []
+    for _ in range(2):
+        decided = await window_round(env, check, 0, left_fails, passing)
+        moves.append(decided[byte])
+    flagged = int(dut.drift_write.value) >> byte & 1
+    if moves != [63, 63] or not flagged:
+        env.error(f"byte {byte} after the override of 62 with WRITE_LIMIT 1: decided {moves}, "
+                  f"drift flag {flagged}, expected 63 twice and the flag")
     env.finish()
 
 
