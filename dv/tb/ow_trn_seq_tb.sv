@@ -278,6 +278,8 @@ module ow_trn_seq_tb
   assign applied.code.value = applied_value;
   assign applied.source = code_source_e'(applied_source);
   assign applied.waiting = applied_waiting;
+  assign applied.offered = 1'b0;
+  assign applied.offered_rank = '0;
 
   // ==========================================================================
   // Eye unit

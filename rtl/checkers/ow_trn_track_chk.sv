@@ -19,6 +19,8 @@ module ow_trn_track_chk
     input logic [CODE_INDEX_W-1:0] applied_index,
     input code_source_e applied_source,
     input logic applied_waiting,
+    input logic applied_offered,
+    input logic [RANK_W-1:0] applied_offered_rank,
     input logic [RANKS-1:0][RANK_EPOCH_W-1:0] epoch,
     input logic vote_valid,
     input logic [RANK_W-1:0] vote_rank,
@@ -115,10 +117,25 @@ module ow_trn_track_chk
   ))
   else $error("window centers or probes changed after the latch");
 
+  a_window_latch_offered :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) $rose(
+      window_latched
+  ) |-> !$past(
+      applied_offered && applied_offered_rank == window_rank, 2
+  ))
+  else $error("window centers latched while a write DQ override of its rank was offered");
+
+  // The override check starts in the latch cycle, one before window_latched
+  logic window_override;
+
+  assign window_override = applied_valid && applied_source == SOURCE_OVERRIDE &&
+      applied_kind == CODE_WR_DQ && applied_rank == window_rank;
+
   a_window_no_override :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      window_latched && applied_valid && applied_source == SOURCE_OVERRIDE |->
-      applied_kind != CODE_WR_DQ || applied_rank != window_rank)
+      window_latched |-> !window_override && !$past(
+      window_override
+  ))
   else $error("write DQ override of the window's rank after its centers were latched");
 
   // ==========================================================================
@@ -278,28 +295,30 @@ bind ow_trn_track ow_trn_track_chk #(
     .LANE_KINDS(LANE_KINDS),
     .COUNT_W   (COUNT_W)
 ) u_track_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .step_valid     (step.valid),
-    .step_ready     (step.ready),
-    .step_code      (step.code),
-    .applied_valid  (applied.valid),
-    .applied_rank   (applied.code.rank),
-    .applied_kind   (applied.code.kind),
-    .applied_index  (applied.code.index),
-    .applied_source (applied.source),
-    .applied_waiting(applied.waiting),
-    .epoch          (epoch_q),
-    .vote_valid     (vote_valid_q),
-    .vote_rank      (vote_rank_q),
-    .vote_epoch     (vote_epoch_q),
-    .counter        (counter_q),
-    .busy           (busy_q),
-    .read_threshold (cfg.read_threshold),
-    .gate_threshold (cfg.gate_threshold),
-    .window_rank    (window.rank),
-    .window_latched (window.latched),
-    .window_center  (window.center),
-    .window_left    (window.probe_left),
-    .window_right   (window.probe_right)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .step_valid           (step.valid),
+    .step_ready           (step.ready),
+    .step_code            (step.code),
+    .applied_valid        (applied.valid),
+    .applied_rank         (applied.code.rank),
+    .applied_kind         (applied.code.kind),
+    .applied_index        (applied.code.index),
+    .applied_source       (applied.source),
+    .applied_waiting      (applied.waiting),
+    .applied_offered      (applied.offered),
+    .applied_offered_rank (applied.offered_rank),
+    .epoch                (epoch_q),
+    .vote_valid           (vote_valid_q),
+    .vote_rank            (vote_rank_q),
+    .vote_epoch           (vote_epoch_q),
+    .counter              (counter_q),
+    .busy                 (busy_q),
+    .read_threshold       (cfg.read_threshold),
+    .gate_threshold       (cfg.gate_threshold),
+    .window_rank          (window.rank),
+    .window_latched       (window.latched),
+    .window_center        (window.center),
+    .window_left          (window.probe_left),
+    .window_right         (window.probe_right)
 );

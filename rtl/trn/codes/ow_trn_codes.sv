@@ -194,6 +194,11 @@ module ow_trn_codes
   assign applied.source  = phy_source;
   assign applied.waiting = |slot_valid;
 
+  // An override offered before a window's request stays offered while it is
+  // refused, so the tracker's window latch waits for it as well
+  assign applied.offered      = override.valid && override.code.kind == CODE_WR_DQ;
+  assign applied.offered_rank = override.code.rank;
+
   // ==========================================================================
   // Steps and overrides of the sequencer's rank
   // ==========================================================================

@@ -109,6 +109,8 @@ module ow_trn_track
   // registered by the DFI path from cycle a+3 on carry the new epoch.
   logic                      applied_valid_q;
   logic                      applied_waiting_q;
+  logic                      applied_offered_q;
+  logic         [RANK_W-1:0] applied_offered_rank_q;
   logic         [RANK_W-1:0] applied_rank_q;
   code_kind_e                applied_kind_q;
   logic         [BYTE_W-1:0] applied_byte_q;
@@ -127,9 +129,15 @@ module ow_trn_track
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       applied_waiting_q <= 1'b1;
+      applied_offered_q <= 1'b0;
     end else begin
       applied_waiting_q <= applied.waiting;
+      applied_offered_q <= applied.offered;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    applied_offered_rank_q <= applied.offered_rank;
   end
 
   always_ff @(posedge clk) begin
@@ -585,6 +593,8 @@ module ow_trn_track
       .applied_byte  (applied_byte_q),
       .applied_value (applied_value_q[DELAY_W-1:0]),
       .codes_waiting (applied_waiting_q),
+      .offered       (applied_offered_q),
+      .offered_rank  (applied_offered_rank_q),
       .drift_write   (stat.drift_write),
       .collapse      (stat.collapse),
       .drift_event   (write_drift_event),

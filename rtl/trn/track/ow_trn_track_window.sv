@@ -24,6 +24,10 @@ module ow_trn_track_window
     input logic         [DELAY_W-1:0] applied_value,
     input logic                       codes_waiting,
 
+    // Write DQ override offered to the code channel, registered once
+    input logic                       offered,
+    input logic         [ RANK_W-1:0] offered_rank,
+
     output logic [RANKS-1:0][BYTES-1:0] drift_write,
     output logic [RANKS-1:0][BYTES-1:0] collapse,
     output logic                        drift_event,
@@ -92,15 +96,21 @@ module ow_trn_track_window
   // ==========================================================================
   // The waiting flag is registered with the applied code, so when it shows
   // an empty output register every code transferred before has reached
-  // center_q. Overrides are held from the window's request on, and the
-  // window sends no probe before the latch.
+  // center_q. Overrides are held from the window's request on, but one
+  // offered before the request stays offered until the code channel takes
+  // it, which a waiting tracking step can put off past the moment the
+  // register runs empty. The latch therefore also waits for a write DQ
+  // override of the rank offered in the cycle before. The wait is bounded,
+  // because no override is newly offered during the window and steps come
+  // only from requests already raised and reads in flight at the grant.
   logic                          latch;
   logic                          latched_q;
   logic [BYTES-1:0][DELAY_W-1:0] latched_center_q;
   logic [BYTES-1:0][DELAY_W-1:0] latched_left_q;
   logic [BYTES-1:0][DELAY_W-1:0] latched_right_q;
 
-  assign latch = window.opened && !latched_q && !codes_waiting;
+  assign latch = window.opened && !latched_q && !codes_waiting &&
+      !(offered && offered_rank == window.rank);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
