@@ -318,4 +318,11 @@ T45   Two read DQS overrides written about 32 cycles ahead of a   low          T
       tracking window's request. The second was offered, refused               read DQS or gate override, so the code channel refuses an
       by the 36-cycle spacing, and stayed offered through the                  offered override only for room or priority and the
       window's hold, so it reached the PHY inside the window.                  window's hold applies to every override not yet offered.
+T46   A write DQ override offered before a window's request was   high         The tracker latches the window's centers only when, in the  trn_override_refused_at_request,
+      refused while a read DQS step waited behind a read DQS                   cycle before, no code waited in the output register and no  trn_track_late_dq
+      override of its lane. When that override was transferred                 write DQ override of the window's rank was offered. The
+      after the grant, the step was dropped and the output                     code store exports the offered flag and the tracker
+      register was empty for a cycle, so the centers were                      registers it with the waiting flag. The bound checker
+      latched without the override. It reached the PHY after the               also covers a transfer in the latch cycle.
+      latch, and the window restored the old decision over it.
 ====  ==========================================================  ===========  ==========================================================  ==============================================

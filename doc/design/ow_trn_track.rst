@@ -111,9 +111,18 @@ bit, its current values become the trained values and its counters clear.
 The center and probe outputs are latched once per window, in the first cycle
 in which ``window.opened`` is set and the waiting flag of the applied
 monitor, registered with the codes, shows that no code waited in the code
-output register in the cycle before. Every code transferred before the latch
-has then reached the centers. ``window.latched`` is set from the next cycle
-until ``window.opened`` falls, and the sequencer sends no probe before it.
+output register in the cycle before, and the offered flag of the monitor,
+registered the same way, shows that no write DQ override of the window's
+rank was offered to the code channel in that cycle. Every code transferred
+before the latch has then reached the centers. The second condition is
+needed because an override offered before the window's request stays
+offered while the code channel refuses it, and a tracking step that waits
+behind a read DQS override of its lane can hold it off until the output
+register has run empty. The wait is bounded, because no override is newly
+offered during a window and the steps that can go ahead of the offered one
+come only from requests already raised and from reads in flight at the
+grant. ``window.latched`` is set from the next cycle until
+``window.opened`` falls, and the sequencer sends no probe before it.
 ``byte_ok`` is registered from ``window.rank`` in every cycle. For each
 byte, ``offset = max(half - GUARD, 1)``, where *half* is the byte's
 ``trained_half`` from the rank's last training, or WRITE_MIN/2 when none was
@@ -158,9 +167,10 @@ step codes inside their field, at most one outstanding step per lane, that
 a counter moves or a lane turns busy only after a burst of matching epoch,
 counters inside their thresholds and probes on both sides of their center.
 It also asserts that a window's centers are latched only two cycles after a
-cycle with no code waiting in the output register, that the latched centers
-and probes do not change until the window ends, and that no write DQ
-override of the window's rank is transferred while they are latched.
+cycle with no code waiting in the output register and no write DQ override
+of the rank offered, that the latched centers and probes do not change until
+the window ends, and that no write DQ override of the window's rank is
+transferred in the latch cycle or while they are latched.
 The unit testbench (list trn-track) runs the tests below against a Python
 model of votes, epochs, steps, limits and windows, with a PHY that applies
 each code four cycles after its acceptance and a code channel that takes
@@ -180,7 +190,9 @@ trn_track_window         probes, decisions, collapse, write drift limit,
                          overrides equal to a probe or the center, overrides
                          still waiting when the window opens
 trn_track_late_dq        an override transferred 1 to 11 cycles after the
-                         window opens is in the latched center and probes
+                         window opens is in the latched center and probes,
+                         and with WRITE_LIMIT 1 the design moves one tap
+                         from the last override and flags the next move
 trn_track_dq_value       overrides of the center plus or minus the probe
                          offset, and of the center at the drift limit
 trn_track_late_run_dq    write DQ codes of a run that the PHY takes after
@@ -192,7 +204,10 @@ trn_track_untracked      requests of 17 or 18 lanes behind a slow code
                          tracked
 =======================  =====================================================
 
-Each test was run against deliberately broken copies of the unit (epoch
-compare removed, busy test removed, drift bound, override clear, lock,
-move direction, collapse, threshold 0, untracked counters), and each copy
-failed its test.
+Three rows of the training block's mutant table lie in this unit (the
+reset of the threshold copies, the read DQS update of the current value and
+the window's drift bound), and ``make mutants`` runs them against the tests
+named there. No other broken copy of the unit is kept, and the results of
+earlier ones are not recorded. The top-level test
+trn_override_refused_at_request was run against the unit without the
+offered flag in the latch condition, and failed.
