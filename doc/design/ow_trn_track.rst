@@ -210,4 +210,5 @@ the window's drift bound), and ``make mutants`` runs them against the tests
 named there. No other broken copy of the unit is kept, and the results of
 earlier ones are not recorded. The top-level test
 trn_override_refused_at_request was run against the unit without the
-offered flag in the latch condition, and failed.
+offered flag in the latch condition, and trn_track_late_dq against a copy
+whose write DQ overrides do not set the trained value. Both failed.
