@@ -193,8 +193,8 @@ from a review of the tracker's rule for the source of write DQ codes, and
 row T42 from a review of the restore of failing lanes. Rows T43 to T45 come
 from a review of the code channel, tracker and register changes that
 followed, with the review's cases shortened into listed tests. Row T46 was
-found by a simulation of the RTL. The table below
-gives each failing case, its severity, the fix and the test or run that
+found by a simulation of the RTL and row T47 by a review of the tracker's
+latch. The table below gives each failing case, its severity, the fix and the test or run that
 covers it. The unmarked tests are in the test lists and pass in
 ``make test``, except trn_track_write, which is a listed known issue. Tests
 and checks marked * are planned and not written, as the known issues list.
@@ -332,4 +332,11 @@ T46   ABORT written one cycle before the controller's ack is      medium       A
       phymstr_req stayed high two cycles and the block handed                  back (training interface specification, sections 3.3 and
       back with no command. The controller counted the grant as                8.6). The sequencer's checker requires a DRAM command
       taken, and the refresh debt was not paid.                                between every grant and the fall of its request.
+T47   A write DQ override offered before a window's request was   high         The tracker latches the window's centers only when, in the  trn_override_refused_at_request,
+      refused while a read DQS step waited behind a read DQS                   cycle before, no code waited in the output register and no  trn_track_late_dq
+      override of its lane. When that override was transferred                 write DQ override of the window's rank was offered. The
+      after the grant, the step was dropped and the output                     code store exports the offered flag and the tracker
+      register was empty for a cycle, so the centers were                      registers it with the waiting flag. The bound checker
+      latched without the override. It reached the PHY after the               also covers a transfer in the latch cycle.
+      latch, and the window restored the old decision over it.
 ====  ==========================================================  ===========  ==========================================================  ==============================================
