@@ -194,8 +194,8 @@ row T42 from a review of the restore of failing lanes. Rows T43 to T45 come
 from a review of the code channel, tracker and register changes that
 followed, with the review's cases shortened into listed tests. Row T46 was
 found by a simulation of the RTL and row T47 by a review of the tracker's
-latch. The table below gives each failing case, its severity, the fix and the test or run that
-covers it. The unmarked tests are in the test lists and pass in
+latch. The table below gives each failing case, its severity, the fix and
+the test or run that covers it. The unmarked tests are in the test lists and pass in
 ``make test``, except trn_track_write, which is a listed known issue. Tests
 and checks marked * are planned and not written, as the known issues list.
 The model runs are ``make model``.
