@@ -70,8 +70,7 @@ weakness  Trainer data at the controller      The DFI path registers every retur
 weakness  Override in flight at START         trn_restore_gate_override_in_flight reaches the case only by timing. With seed 38 the second override reaches the PHY about four cycles after the point where the shadow would copy without the override flag, so a faster grant or a slower START write can let the test pass on a design without the flag. The test checks that the override reaches the PHY after START, but not that it arrives after the step begins.
 weakness  ABORT during a restore              An ABORT that arrives after a step has recorded its fail mask but before its last restore job leaves a failed byte with its codes only partly restored, because the step goes to its end at the next phase. In WL_CYCLE (phases 5 to 7) the WL code can be restored while the write DQ code and the write deskews are not, and in RD_VREF (phases 7 and 8) the read Vref while the read DQS delay is not. The run ends ABORTED with no rank trackable. The training interface specification, section 8.6, leaves the codes of an interrupted sweep as last transferred, but does not say whether a restore after the sweep has ended must complete. The case was found by reading the sequencer and was not simulated.
 weakness  Step in flight at START             trn_restore_gate_step_in_flight reaches the case only by timing. After 3,000 cycles of ramp the run copies the master copy about 35 cycles after START, while steps still wait. After 1,000 cycles the copy came about 125 cycles after START, every waiting step had drained, and the test passed on a design that withdraws untracked requests but does not wait for steps at the copy.
-weakness  Override refused at a window        trn_override_refused_at_request reaches the case only by timing. With seed 46 two attempts of 14 (attempts 8 and 11) have the write DQ override refused at the window's latch, on the mended design and on the design whose latch does not wait for an offered override, where both end with the old code in the PHY and the master copy. The case needs a read DQS step of the biased byte to be raised within about ten cycles, so another seed or other controller timing can leave it unreached, which fails the test.
-weakness  Refresh debt with toggled traffic   With 20 attempts instead of 14, trn_override_refused_at_request ended with the PHY model reporting 11 refreshes owed at a REF in cycle 56162, on the design with and without the mended latch. The test turns back-to-back controller reads on and off around each window. The cause was not analyzed, and the test runs 14 attempts, which end before that cycle.
+weakness  Override refused at a window        trn_override_refused_at_request reaches the case only by timing. With seed 46 three attempts of 20 (attempts 8, 11 and 17) have the write DQ override refused at the window's latch, on the mended design and on the design whose latch does not wait for an offered override, where all three end with the old code in the PHY and the master copy. The case needs a read DQS step of the biased byte to be raised within about ten cycles, so another seed or other controller timing can leave it unreached, which fails the test.
 weakness  Code store testbench                ow_trn_codes has no testbench of its own. Its arbiter, output register, master copy and record storage are tested only through the top-level tests.
 check     START refusals not tried            trn_register_reset_access tries the START refusals of the training interface specification, section 8.1, except SWEEP.COARSE_STEP_LOG above 5 and a WR_VREF COUNT of 0 or above 32, so these three are not tested. The tests keep the coarse step at 32 taps.
 check     Review rows without their test      Rows T18 (the proof of the epoch filter), T22, T23, T24, T25, T26, T27, T29 (the split of the write Vref scan), T30, T31, T34, T35, T36, T39 (the PHY model's ready-bound check) and T40 of the training block's design review table name tests or checks that are planned and not written. Their fixes are in the specification and the RTL, and are tested only as far as the other tests named in each row reach them.

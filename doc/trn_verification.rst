@@ -148,7 +148,10 @@ every read with its own record of the writes. It refreshes every tREFI with a
 programmable postponement. On ``phymstr_req`` it may issue a few more column
 commands, precharges every bank, and acks (or refuses, or acks only after the
 request was withdrawn). It suspends its refresh schedule from the ack of a
-training request to the hand-back and resumes with nothing owed. A request
+training request to the hand-back and resumes with nothing owed. Through a
+tracking window the schedule runs on, and a refresh that falls due while the
+block owns the DFI is issued in the cycle after the ack falls. A window is
+acked with at most seven refreshes postponed. A request
 that falls in the first cycle of its ack or the cycle after is a grant not
 taken, and the model then keeps the refreshes it had postponed and can hold
 its ack high for a set number of cycles. On demand it

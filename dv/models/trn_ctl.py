@@ -32,6 +32,12 @@ RESET_N_ALL = 0xF
 # grant behaviour
 GRANT_ACK, GRANT_REFUSE, GRANT_LATE = "ack", "refuse", "late"
 
+# request types and the refreshes postponed at their ack
+TRAINING_TYPE    = 3
+WINDOW_TYPE      = 0
+WINDOW_POSTPONED = 7
+NEVER_OVER       = 1 << 30
+
 
 class BankState:
     __slots__ = ("row", "act", "pre", "read", "write_end")
@@ -289,12 +295,14 @@ class CtlModel:
             low = max(0, earliest - now)
             return self.rng.randint(low, PHASES - 1)
 
-        # refresh first
-        if self.refresh_enabled and not self.suspended:
+        # Refresh first, but never while the block owns the DFI or in the cycle
+        # the ack falls, where the block would drop the REF. One that falls due
+        # in a window stays postponed until after the hand-back.
+        if self.refresh_enabled and not self.suspended and self.master != "owned" and \
+                cycle > self.quiet_until:
             for rank in self.ranks_used:
                 if self.debt[rank] > self.postpone or (self.master == "drain" and
-                                                       self.grant_postponed is not None and
-                                                       self.debt[rank] > self.grant_postponed):
+                                                       self.debt[rank] > self._grant_limit()):
                     state = self.state[rank]
                     if any(b.row is not None for b in state.banks.values()):
                         phase = fits(self._earliest("PREA", rank=rank))
@@ -521,8 +529,7 @@ class CtlModel:
                 return
             open_banks = any(b.row is not None for r in self.ranks_used
                              for b in self.state[r].banks.values())
-            over = self.grant_postponed is not None and self.request_type == 3 and \
-                any(self.debt[r] > self.grant_postponed for r in self.ranks_used)
+            over = any(self.debt[r] > self._grant_limit() for r in self.ranks_used)
             settled = self._settled(cycle)
             if not open_banks and not over and settled and \
                     (self.drain_left <= 0 or not self.queue):
@@ -533,7 +540,7 @@ class CtlModel:
                     self.ack = 1
                     self.master = "owned"
                     self.grants.append(cycle)
-                    if self.request_type == 3:
+                    if self.request_type == TRAINING_TYPE:
                         self.suspended = True
         elif t_state == "owned":
             if not request and cycle <= self.grants[-1] + 2:
@@ -544,7 +551,7 @@ class CtlModel:
                 self.master = "idle"
                 self.handbacks.append(cycle)
                 self.quiet_until = cycle
-                if self.request_type == 3:
+                if self.request_type == TRAINING_TYPE:
                     self.suspended = False
                     self.interval_start = cycle
                     for rank in self.ranks_used:
@@ -564,6 +571,14 @@ class CtlModel:
             if cycle >= self.late_until:
                 self.drive("phymstr_ack", 0)
                 self.master = "idle"
+
+    def _grant_limit(self):
+        """Refreshes that may be postponed at the ack of the pending request."""
+        if self.request_type == WINDOW_TYPE:
+            return WINDOW_POSTPONED
+        if self.request_type == TRAINING_TYPE and self.grant_postponed is not None:
+            return self.grant_postponed
+        return NEVER_OVER
 
     def _untaken(self, cycle):
         """phymstr_req low in the first cycle of the ack or the cycle after:

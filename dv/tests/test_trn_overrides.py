@@ -6,7 +6,8 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from trn_checks import check, report
-from trn_env import CTRL_TRACK_EN, IRQ_DRIFT, STATE_DONE, STEP_WR_EYE, TrnEnv, sweep_value
+from trn_env import (CTRL_TRACK_EN, IRQ_DRIFT, IRQ_PROTOCOL, STATE_DONE, STEP_WR_EYE, TrnEnv,
+                     sweep_value)
 from trn_phy import BYTES, CODE_RD_DQS, CODE_WR_DQ, MR_MISSION, SkewSet
 
 INTERVAL     = 400
@@ -192,7 +193,7 @@ async def override_in_grant(dut):
 READ_BIAS      = 4
 READ_THRESHOLD = 8
 BIAS_LEAD      = 32
-ATTEMPTS       = 14
+ATTEMPTS       = 20
 
 
 @cocotb.test()
@@ -215,7 +216,9 @@ async def override_refused_at_request(dut):
     the master copy, the window's probes of its byte must be centered on
     one value, and the next window's probes must be centered on the
     override, so that the tracker's center holds it. At least one attempt
-    must reach the case."""
+    must reach the case, and IRQ PROTOCOL must stay clear, because a
+    refresh that falls due in a window is held by the controller until the
+    hand-back."""
     problems = []
     skews = flat_skews(int(cocotb.RANDOM_SEED), 30)
     env, windows = await tracked_rank(dut, skews, interval=SLOW_INTERVAL,
@@ -306,6 +309,8 @@ async def override_refused_at_request(dut):
     dut._log.info("%d of %d attempts had the override refused at the window's latch", reached,
                   ATTEMPTS)
     check(reached > 0, problems, "no write DQ override was refused at a window's latch")
+    irq = await env.read("IRQ_STATUS")
+    check(not irq & IRQ_PROTOCOL, problems, f"IRQ_STATUS {irq:#x} with PROTOCOL set")
     report(env, problems, dut._log)
 
 
