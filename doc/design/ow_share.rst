@@ -843,10 +843,11 @@ wait and route proofs pass on the present RTL. The wait bound with windows
 and online BIST grants passes to its depth of 22 cycles (``make
 formal-online``).
 
-``make synth`` of the whole ow_top gave a worst setup slack of 809 ps at the
+``make synth`` of the whole ow_top gave a worst setup slack of 865 ps at the
 slow corner before placement, on a path from the address map register to the
-W beat balance of the CPU port. ``make pnr UNIT=ow_share`` synthesizes the
-unit alone, both BIST request stages included, and lays it out at 320 MHz.
+W beat balance of the traffic manager port. ``make pnr UNIT=ow_share``
+synthesizes the unit alone, both BIST request stages included, and lays it
+out at 320 MHz.
 Its slacks after routing are listed in Owerri-MBIST, section 1.3. The BIST
 ready is taken from the stage's registered ready, and the BIST lane's
 decode, compare and remap end in the stage.

@@ -96,19 +96,19 @@ The results below come from the make target named in each row.
 | The same with both ports writing and the controller holding AWREADY, WREADY and BVALID low in 20% of cycles, every window from START | 11.5% to 13.5% | 12.46% to 12.73% | `make test` (top_online_share_pushback_1, top_online_share_pushback_2) |
 | Longest mission wait for a grant beside an online run, counted cycles | at most 12 | 9 (SHARE 32), 10 (SHARE 255) | `make test` (top_online_wait_online, top_online_wait_share_top) |
 | Longest mission wait for a grant beside a diagnostic run, counted cycles | at most 12 | 10 | `make test` (top_online_wait_diagnostic) |
-| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +809 ps | `make synth` |
-| Cells (registers) | | 304,527 (63,919) | `make synth` |
+| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +865 ps | `make synth` |
+| Cells (registers) | | 302,826 (63,920) | `make synth` |
 | Line and branch coverage | at least 90% each | 99.3% and 98.0% | `make coverage` |
 | Mutants of the BIST table killed | every row, at most 2 waived | 39 killed, 1 waived, of 40 rows | `make mutants` |
 | Units routed with no router DRC violation, every net routed, and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | all seven | `make pnr` |
 | Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | +393/+812, +83.4/+15.4 ps | `make pnr UNIT=ow_issue` |
-| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +187/+485, +48.6/+6.1 ps | `make pnr UNIT=ow_share` |
+| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +399/+492, +29.7/+6.7 ps | `make pnr UNIT=ow_share` |
 | Worst slack after routing, ow_fmap: setup WC/BC, hold WC/BC | at least 0 ps | +271/+351, +39.9/+8.3 ps | `make pnr UNIT=ow_fmap` |
 | Worst slack after routing, ow_cmp: setup WC/BC, hold WC/BC | at least 0 ps | +272/+351, +58.7/+7.0 ps | `make pnr UNIT=ow_cmp` |
 | Worst slack after routing, ow_regs: setup WC/BC, hold WC/BC | at least 0 ps | +225/+322, +31.4/+4.6 ps | `make pnr UNIT=ow_regs` |
 | Worst slack after routing, ow_addr: setup WC/BC, hold WC/BC | at least 0 ps | +788/+966, +35.4/+7.0 ps | `make pnr UNIT=ow_addr` |
 | Worst slack after routing, ow_seq: setup WC/BC, hold WC/BC | at least 0 ps | +271/+344, +22.3/+7.2 ps | `make pnr UNIT=ow_seq` |
-| Hold cells, share of the unit's cell area | | ow_issue 56,560 (25.5%), ow_share 21,576 (13.5%), ow_cmp 14,285 (17.7%), ow_fmap 10,258 (11.7%), ow_regs 5,636 (10.4%), ow_addr 4,059 (30.5%), ow_seq 1,111 (12.1%) | `make pnr` |
+| Hold cells, share of the unit's cell area | | ow_issue 56,560 (25.5%), ow_share 21,688 (12.7%), ow_cmp 14,285 (17.7%), ow_fmap 10,258 (11.7%), ow_regs 5,636 (10.4%), ow_addr 4,059 (30.5%), ow_seq 1,111 (12.1%) | `make pnr` |
 | Routed netlists proved equal to their RTL with no open value | every unit | all seven | `make pnr` |
 | Control outputs known after reset from x, synthesized ow_top | all | all | `make gates` |
 | Offline March C- with stuck-at, transition and coupling faults on the synthesized ow_top, log and counters equal to the model | pass | pass | `make gates` |
@@ -134,8 +134,10 @@ units has an arrival time at its driver, and its two ends share one cycle for
 setup. For hold the driver is held to 150 ps after the edge and the receiver
 assumes no change before 100 ps. The firewall decode and the window compare
 both lie inside ow_share, so the firewall round trip is one timed path. Every
-unit was laid out on the RTL of this repository under these constraints, and
-every figure above comes from one `make pnr` run. What the unit budgets leave
+unit was laid out under these constraints. ow_share and the gate-level rows
+come from `make pnr UNIT=ow_share` and `make gates` on the RTL of this
+repository, and the six other units from one `make pnr` run on RTL that
+differs from it only in ow_share and in comments. What the unit budgets leave
 to the assembled block is stated in the known issues. The gate-level March C-
 run covers two rows of two bursts, the smallest range in which the up and down
 walks both cross a column and a row boundary. The tools behind each target are described in
