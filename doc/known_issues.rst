@@ -76,5 +76,5 @@ check     START refusals not tried            trn_register_reset_access tries th
 check     Review rows without their test      Rows T18 (the proof of the epoch filter), T22, T23, T24, T25, T26, T27, T29 (the split of the write Vref scan), T30, T31, T34, T35, T36, T39 (the PHY model's ready-bound check) and T40 of the training block's design review table name tests or checks that are planned and not written. Their fixes are in the specification and the RTL, and are tested only as far as the other tests named in each row reach them.
 check     Coverage of the training block      ``make coverage`` runs the BIST's lists only. Line and branch coverage of the training block is not measured in CI. The unit testbenches of ow_trn_cmd and ow_trn_track measured 100% and 91% line coverage of their units, the tracker before its last changes.
 check     Proofs of the training block        The ownership, tag queue, epoch filter and code range properties are concurrent assertions in the bound checkers, run in every simulation. No SymbiYosys proof of the training block exists yet.
-check     Layout of the training block        Only ``make synth-trn`` was run (127,611 cells). The block is larger than 40,000 cells, so its layout would run unit by unit. ``make pnr`` and the gate-level run do not cover it.
+check     Layout of the training block        Only ``make synth-trn`` was run (127,334 cells). The block is larger than 40,000 cells, so its layout would run unit by unit. ``make pnr`` and the gate-level run do not cover it.
 ========  ==================================  ==================================================

@@ -235,8 +235,8 @@ with every step still running. The full-length runs are listed in
 | Write tracking, 1 tap per 50,000 cycles, ±24 taps, two ranks, 600,000 cycles | within ±2 taps, windows at most 1% and 96 cycles | worst 3 taps (missed), windows 0.74% and 92 cycles, no mission error | `make trn-full` (trn_track_write_full); 120,000 cycles in `make test` (trn_track_write) |
 | Back-to-back reads under drift, threshold 4 | one step per threshold crossing | at least 4 fresh bursts between two steps of a byte | `make test` (trn_drift_back_to_back) |
 | Ramp past a field end and past the drift limit | lane held and flagged, interrupt | held at 127 and at trained − 32, flagged, interrupt | `make test` (trn_drift_field_limit) |
-| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +893 ps | `make synth-trn` |
-| Cells (registers) | | 127,611 (28,572) | `make synth-trn` |
+| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +805 ps | `make synth-trn` |
+| Cells (registers) | | 127,334 (28,575) | `make synth-trn` |
 | Hand-over model, states explored with no error | pass | 3,306,294 | `make model` |
 | Mutants of the training block's table killed | every row, at most 2 waived | 28 killed, 2 waived, of 30 rows | `make mutants` |
 
