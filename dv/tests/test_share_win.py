@@ -1554,20 +1554,19 @@ async def share_worder_newer_head(dut):
     env.finish("share_worder_newer_head")
 
 
-@cocotb.test()
-async def share_limit_worder_held(dut):
-    """A CPU write head at its ID limit, whose earlier write waits for W behind a TM
-    fragment that TM holds back, does not starve BIST reads."""
-    env = await start_share(dut, 73)
+async def worder_held_case(env, label, slow_writes, settle, slow_message, next_writes,
+                           held_message, reason):
+    """CPU writes kept at the controller by a slow B, a TM fragment granted with
+    its second W beat held back, then the next CPU writes, one of them held
+    behind TM. BIST reads must still be granted."""
     env.ctrl.queue_limit = 1 << 30
     tm, cpu = env.masters
 
-    # 62 CPU writes of one ID, their B kept back past the measurement
     env.ctrl.latency = (3000, 3000)
-    cpu.writes_planned = [burst(4, address(0, 3000 + k), 0) for k in range(62)]
-    await env.run(300)
+    cpu.writes_planned = slow_writes
+    await env.run(settle)
     if env.ctrl.aw_order or cpu.w_bursts:
-        env.fail("CPU writes not all at the controller")
+        env.fail(slow_message)
     env.ctrl.latency = (4, 20)
 
     # TM fragment granted with its first W beat, the second held back
@@ -1575,19 +1574,34 @@ async def share_limit_worder_held(dut):
     if not env.ctrl.aw_order or not tm.w_bursts:
         env.fail("held TM write not taken by the controller")
 
-    # The 63rd write queues its beat behind TM, the 64th waits at the ID limit
-    cpu.writes_planned += [burst(4, address(0, 3100), 0), burst(4, address(0, 3101), 0)]
+    cpu.writes_planned += next_writes
     await env.run(100)
     cpu_index = PORTS.index("cpu_axi")
     if len(env.ctrl.aw_order) != 2 or cpu.w_bursts \
-            or not (value(dut.probe_aw_held) >> cpu_index) & 1:
-        env.fail("CPU write head not held at its ID limit with its W beat in the port")
+            or not (value(env.dut.probe_aw_held) >> cpu_index) & 1:
+        env.fail(held_message)
 
-    await bist_grants(env, "r", 2000, "share_limit_worder_held", low=500,
-                      reason="with the ID-limited head's W behind held back W")
+    await bist_grants(env, "r", 2000, label, low=500, reason=reason)
     tm.w_rate = 1.0
     await env.drain()
-    env.finish("share_limit_worder_held")
+    env.finish(label)
+
+
+@cocotb.test()
+async def share_limit_worder_held(dut):
+    """A CPU write head at its ID limit, whose earlier write waits for W behind a TM
+    fragment that TM holds back, does not starve BIST reads."""
+    env = await start_share(dut, 73)
+
+    # 62 CPU writes of one ID, their B kept back past the measurement. The 63rd
+    # queues its beat behind TM, the 64th waits at the ID limit.
+    await worder_held_case(
+        env, "share_limit_worder_held",
+        [burst(4, address(0, 3000 + k), 0) for k in range(62)], 300,
+        "CPU writes not all at the controller",
+        [burst(4, address(0, 3100), 0), burst(4, address(0, 3101), 0)],
+        "CPU write head not held at its ID limit with its W beat in the port",
+        "with the ID-limited head's W behind held back W")
 
 
 @cocotb.test()
@@ -1595,37 +1609,18 @@ async def share_local_worder_held(dut):
     """A refused CPU write behind a full local responder, whose slot waits for a
     write held behind a TM fragment that TM holds back, does not starve BIST reads."""
     env = await start_share(dut, 74)
-    env.ctrl.queue_limit = 1 << 30
-    tm, cpu = env.masters
 
-    # A slow CPU write and three refused writes of its ID behind it
-    env.ctrl.latency = (3000, 3000)
-    cpu.writes_planned = [burst(5, address(0, 3000), 0)]
-    cpu.writes_planned += [burst(5, address(1, 10 + k), 0) for k in range(3)]
-    await env.run(100)
-    if env.ctrl.aw_order or cpu.w_bursts:
-        env.fail("slow CPU write not at the controller")
-    env.ctrl.latency = (4, 20)
-
-    await hold_after_first_beat(env, tm, 1, 50)
-    if not env.ctrl.aw_order or not tm.w_bursts:
-        env.fail("held TM write not taken by the controller")
-
-    # A write of the ID whose beat waits behind TM fills the responder's last
-    # slot with the next refused write, and a third waits for a slot
-    cpu.writes_planned += [burst(5, address(0, 3001), 0), burst(5, address(1, 13), 0),
-                           burst(5, address(1, 14), 0)]
-    await env.run(100)
-    cpu_index = PORTS.index("cpu_axi")
-    if len(env.ctrl.aw_order) != 2 or cpu.w_bursts \
-            or not (value(dut.probe_aw_held) >> cpu_index) & 1:
-        env.fail("refused CPU write not held behind a full local responder")
-
-    await bist_grants(env, "r", 2000, "share_local_worder_held", low=500,
-                      reason="with the refused head's responder behind held back W")
-    tm.w_rate = 1.0
-    await env.drain()
-    env.finish("share_local_worder_held")
+    # A slow CPU write and three refused writes of its ID behind it. A write of
+    # the ID whose beat waits behind TM fills the responder's last slot with
+    # the next refused write, and a third waits for a slot.
+    slow_writes = [burst(5, address(0, 3000), 0)]
+    slow_writes += [burst(5, address(1, 10 + k), 0) for k in range(3)]
+    await worder_held_case(
+        env, "share_local_worder_held", slow_writes, 100,
+        "slow CPU write not at the controller",
+        [burst(5, address(0, 3001), 0), burst(5, address(1, 13), 0), burst(5, address(1, 14), 0)],
+        "refused CPU write not held behind a full local responder",
+        "with the refused head's responder behind held back W")
 
 
 @cocotb.test()
