@@ -1641,6 +1641,40 @@ def check_others(env, steps, failed, dropped=()):
             env.error(f"code {key}: {env.store.get(key)}, expected {value}")
 
 
+async def eye_override_restore(env, byte, bit, read):
+    """A clean run of an eye step and its Vref scan, overrides of byte and bit off
+    their trained values, then a run in which those lanes have no passing point
+    in the eye. Returns the steps and the overridden lanes."""
+    if read:
+        eye, vref, center, deskew = STEP_RD_EYE, STEP_RD_VREF, CODE_RD_DQS, CODE_RD_DESKEW
+    else:
+        eye, vref, center, deskew = STEP_WR_EYE, STEP_WR_VREF, CODE_WR_DQ, CODE_WR_DESKEW
+    channel = env.channels[0]
+    steps = (1 << eye) | (1 << vref)
+    await env.start_run(0x1, steps)
+    assert await env.wait_idle(TRAINING_TARGET), "clean run did not end"
+    if int(env.dut.run_state.value) != STATE_DONE:
+        env.error(f"clean run state {int(env.dut.run_state.value)}")
+
+    # Values no eye of the stub gives
+    overrides = {(0, center, byte): 101, (0, deskew, bit): 50}
+    for lane in range(byte * 8, byte * 8 + 8):
+        overrides[(0, deskew, lane)] = 41 + lane % 8
+    await override_lanes(env, overrides, dict(env.store))
+
+    dead = set(range(byte * 8, byte * 8 + 8)) | {bit}
+    if read:
+        channel.dead_read_bits = dead
+    else:
+        channel.dead_write_bits = dead
+    bits = 0xFF << (byte * 8) | 1 << bit
+    await run_with_failures(env, steps, [(0, eye, bits, 1 << byte)])
+    check_kept(env, overrides)
+    lanes = {key[1:] for key in overrides}
+    check_skipped(env, eye, lanes, 1 << byte, 1 << bit)
+    return steps, lanes
+
+
 @cocotb.test()
 async def test_read_eye_override_restore(dut):
     """After a clean run, overrides move byte 2's read DQS code, the read deskews of its bits
@@ -1648,26 +1682,8 @@ async def test_read_eye_override_restore(dut):
     passing point in RD_EYE. They must keep the override values and be skipped by the read
     Vref scan and the final read eye."""
     env = await new_env(dut, 104, bursts=4, read_vref=(20, 3, 4), phy_ready_rate=0.8)
-    channel = env.channels[0]
-    steps = (1 << STEP_RD_EYE) | (1 << STEP_RD_VREF)
-    await env.start_run(0x1, steps)
-    assert await env.wait_idle(TRAINING_TARGET), "clean run did not end"
-    if int(dut.run_state.value) != STATE_DONE:
-        env.error(f"clean run state {int(dut.run_state.value)}")
-
-    # Values no eye of the stub gives
-    byte, bit = 2, 45
-    overrides = {(0, CODE_RD_DQS, byte): 101, (0, CODE_RD_DESKEW, bit): 50}
-    for lane in range(byte * 8, byte * 8 + 8):
-        overrides[(0, CODE_RD_DESKEW, lane)] = 41 + lane % 8
-    await override_lanes(env, overrides, dict(env.store))
-
-    channel.dead_read_bits = set(range(byte * 8, byte * 8 + 8)) | {bit}
-    bits = 0xFF << (byte * 8) | 1 << bit
-    await run_with_failures(env, steps, [(0, STEP_RD_EYE, bits, 1 << byte)])
-    check_kept(env, overrides)
-    lanes = {key[1:] for key in overrides}
-    check_skipped(env, STEP_RD_EYE, lanes, 1 << byte, 1 << bit)
+    byte = 2
+    steps, lanes = await eye_override_restore(env, byte, 45, read=True)
     env.log.info("byte %d read Vref after the run %s", byte, env.store.get((0, CODE_RD_VREF,
                                                                               byte)))
     check_others(env, steps, lanes, dropped=((0, CODE_RD_VREF, byte),))
@@ -1681,25 +1697,7 @@ async def test_write_eye_override_restore(dut):
     passing point in WR_EYE. They must keep the override values and be skipped by the write
     Vref scan and the final write eye."""
     env = await new_env(dut, 105, bursts=4, write_vref=(10, 0, 3, 4), phy_ready_rate=0.8)
-    channel = env.channels[0]
-    steps = (1 << STEP_WR_EYE) | (1 << STEP_WR_VREF)
-    await env.start_run(0x1, steps)
-    assert await env.wait_idle(TRAINING_TARGET), "clean run did not end"
-    if int(dut.run_state.value) != STATE_DONE:
-        env.error(f"clean run state {int(dut.run_state.value)}")
-
-    byte, bit = 6, 12
-    overrides = {(0, CODE_WR_DQ, byte): 101, (0, CODE_WR_DESKEW, bit): 50}
-    for lane in range(byte * 8, byte * 8 + 8):
-        overrides[(0, CODE_WR_DESKEW, lane)] = 41 + lane % 8
-    await override_lanes(env, overrides, dict(env.store))
-
-    channel.dead_write_bits = set(range(byte * 8, byte * 8 + 8)) | {bit}
-    bits = 0xFF << (byte * 8) | 1 << bit
-    await run_with_failures(env, steps, [(0, STEP_WR_EYE, bits, 1 << byte)])
-    check_kept(env, overrides)
-    lanes = {key[1:] for key in overrides}
-    check_skipped(env, STEP_WR_EYE, lanes, 1 << byte, 1 << bit)
+    steps, lanes = await eye_override_restore(env, 6, 12, read=False)
     check_others(env, steps, lanes)
     env.finish()
 
