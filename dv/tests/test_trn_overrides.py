@@ -110,11 +110,9 @@ def transfers(env, byte, since, until):
             if rank == 0 and kind == CODE_WR_DQ and index == byte and since <= cycle <= until]
 
 
-async def window_on_override(env, windows, byte, value, begun, problems, what):
-    """The override's transfer, then the first window released after it:
-    the byte's probes are value -+ OFFSET and its decision is value, and the
-    PHY and the master copy hold value afterwards. Returns the cycles from
-    that window's grant to the transfer."""
+async def transfer_window(env, windows, byte, value, begun):
+    """The cycle of the override's transfer, and the grant and release of the
+    first window released after it."""
     while True:
         moved = transfers(env, byte, begun, env.cycle)
         transfer = next((cycle for cycle, code in moved if code == value), None)
@@ -122,6 +120,15 @@ async def window_on_override(env, windows, byte, value, begun, problems, what):
             break
         await env.cycles(16)
     grant, release = windows.after(transfer)
+    return transfer, grant, release
+
+
+async def window_on_override(env, windows, byte, value, begun, problems, what):
+    """The override's transfer, then the first window released after it:
+    the byte's probes are value -+ OFFSET and its decision is value, and the
+    PHY and the master copy hold value afterwards. Returns the cycles from
+    that window's grant to the transfer."""
+    transfer, grant, release = await transfer_window(env, windows, byte, value, begun)
     await env.cycles(8)
     codes = [code for cycle, code in transfers(env, byte, transfer + 1, release)]
     want = [value - OFFSET, value + OFFSET, value]
@@ -263,13 +270,7 @@ async def override_refused_at_request(dut):
         held_at = env.cycle
         await env.write("CODE_DATA", value)
 
-        while True:
-            moved = transfers(env, byte, begun, env.cycle)
-            transfer = next((cycle for cycle, code in moved if code == value), None)
-            if transfer is not None and windows.after(transfer) is not None:
-                break
-            await env.cycles(16)
-        grant, release = windows.after(transfer)
+        transfer, grant, release = await transfer_window(env, windows, byte, value, begun)
         request = next(cycle for cycle in windows.requests if cycle > begun)
         await env.cycles(8)
         read_move = next((cycle for cycle, rank, kind, index, _ in env.core.code_log
