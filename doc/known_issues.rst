@@ -33,7 +33,7 @@ weakness  Outstanding limit per ID            A port can have at most 63 fragmen
 weakness  Share right after START             The share tests other than the write pushback cases judge the 4,096-cycle windows that begin 4,096 cycles or more after START. In the first 4,096 cycles from START the BIST took 10.59% of the beats against the controller with no queue limit and a slow return (top_online_share_slow_reads, ``make test``), below the 11.5% of the target. The cause of that first window was not examined. The other share tests took 12.50% to 12.89% in that window.
 weakness  Share of mixed elements             An element with reads and writes keeps the steps of one row in order, so walked with the column or the row fastest over a small window it has too few requests ready to take its share. March C- walked with the column fastest over 16 rows took 1.64% to 1.83% of the beats at SHARE 32 (top_online_share_column_walk, make test). Walked with the bank group fastest it meets the target.
 weakness  W beats held by an initiator        A mission write fragment takes part in AW arbitration once its first W beat is at the port, and W beats reach the controller in grant order (interface specification, sections 10.2 and 10.3). An initiator that holds back the later W beats of a granted fragment therefore stops every later W beat, the BIST's and the other port's included, for as long as it holds them. With both initiators holding WVALID low for 200 to 400 cycles at a time, the BIST took no beat in 15 stretches of 210 to 398 cycles (top_online_share_w_gaps, make test).
-weakness  Idle refill in W gaps               A write head that waits for W holds back the idle refill only in a cycle in which the controller holds a W beat. In a cycle in which the write data stage at the controller port is empty for a moment, for example while the beat select waits for a fragment's beat still in its port's registers, such a head lets the bucket gain a whole token. share_win_share_write_backpressure measured 12.45% to 12.54% with mission writes only (make test), so the effect was not seen at the target.
+weakness  Idle refill in W gaps               A write head that waits for W holds back the idle refill only in a cycle in which the controller holds a W beat. In a cycle in which the write data stage at the controller port is empty for a moment, for example while the beat select waits for a fragment's beat still in its port's registers, such a head lets the bucket gain a whole token. share_win_share_write_backpressure measured 12.45% to 12.54% with mission writes only (make test), so the effect was not seen at the target. The ID limit and local responder terms follow the held back W of the cycle before, so such a head can also let the bucket gain one whole token in the cycle in which the initiator resumes W.
 weakness  Full stage behind an initiator      The block cannot tell a controller that keeps AWREADY low until it has the W beats of earlier writes from one whose write queue is full. While the W beats due next belong to a port whose initiator holds them back, and the controller holds no W beat, a full AW stage does not hold back the refill, so the bucket gains whole tokens even where the controller's own queue is full. A full AR stage likewise does not hold it back while a port leaves an R beat untaken in front of the controller's R channel. Both last only while the initiator holds back W or leaves the response untaken. No test measures the share in these cases.
 weakness  Fragment lengths tested             share_fragment_lengths runs INCR bursts of 1 to 72, 125 to 132 and 249 to 256 beats and 16 other lengths, not every length from 1 to 256, to stay within the test time-out on the coverage simulator.
 check     CI time on two cores                One ``.ci/run`` on a clean clone, pinned to two of this machine's eight cores while other simulations ran on the other six for its first 50 minutes, took 91 minutes: lint and the design rule check 2, the training block's tests 25, the Verilator builds of the BIST's testbenches 13 and their tests 33, the proofs 9 and the mutant tables 11. The training block's tests took about twice as long per test as in an earlier run beside less load. No run on an otherwise idle two-core machine was made, so the time of CI on such a machine is not known. That run's mutant stage also found two rows of the BIST table whose text stands on more than one line after a comment change above them. Their line numbers were updated, and the BIST table was run again on its own: 39 killed, 1 waived.
