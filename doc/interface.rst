@@ -695,7 +695,7 @@ Bits        Field          Meaning
 [4]         ROW_STORM      this read took its row over the row threshold
 [5]         COL_STORM      this read took its column over the column threshold
 [11:6]      ELEMENT        instruction index of the element or hammer
-[14:12]     OP             op index within the element
+[14:12]     OP             op index within the element, 0 for a hammer read
 [25:15]     ITERATION      loop iteration, section 6.3
 [28:26]     CLASS          0 unclassified, 1 cell, 2 row, 3 column, 4 DQ,
                            5 bank

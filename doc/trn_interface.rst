@@ -1084,7 +1084,8 @@ WR_VREF
    splits of the scan follow section 7.3.
 
 A lane that fails a step keeps, in the master copy and in the PHY, the codes
-it had before that step, and is skipped in every later sweep of the run.
+it had before that step, and is skipped in every later sweep of the run. A
+code not written since the block reset returns to 0.
 Every remaining step and rank still runs. A step's codes before it are taken
 once every earlier code of the rank has reached the PHY, including an
 override accepted before START, and the step's first sweep code waits for

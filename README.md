@@ -194,8 +194,9 @@ testbench's controller, PHY and DRAM models.
   training mode, read eye with per-bit deskew, read Vref scan, write-leveling
   cycle select, write eye with per-bit deskew, and write Vref in the MR6
   VrefDQ training mode, each point voted k of N. Failing lanes are masked per
-  rank and step and return to the codes the PHY held when the step began,
-  while every other step and rank still runs, and the run ends FAILED only at
+  rank and step and return to the codes the PHY held when the step began
+  (0 for a code not written since the block reset), while every other step
+  and rank still runs, and the run ends FAILED only at
   the end. ABORT restores the DRAM's mode registers and hands
   the DFI back.
 * Refresh while the block owns the DFI: the debt at the grant paid at once, a
