@@ -34,8 +34,6 @@ module formal_wait_arb
   logic     [PORTS-1:0] grant;
   logic                 ddr_valid;
   ddr_req_t             ddr_req;
-  logic     [PORTS-1:0] mission_request;
-  logic                 last_bist;
   logic                 forward_room;
   logic                 bist_room;
 
@@ -59,9 +57,7 @@ module formal_wait_arb
       .local_grant    (local_grant),
       .ddr_valid      (ddr_valid),
       .ddr_ready      (ddr_ready),
-      .ddr_req        (ddr_req),
-      .mission_request(mission_request),
-      .last_bist      (last_bist)
+      .ddr_req        (ddr_req)
   );
 
   assign grant = forward_grant | local_grant;
@@ -127,9 +123,11 @@ module formal_wait_arb
   // one only cycles with the controller ready and write-order room.
   for (genvar p = 0; p < PORTS; p++) begin : g_wait
     logic       counted;
+    logic       eligible;
     logic [3:0] wait_count;
 
-    assign counted = seq_room[p] && (refuse[p] ? local_room[p] : (ddr_ready && forward_room));
+    assign counted  = seq_room[p] && (refuse[p] ? local_room[p] : (ddr_ready && forward_room));
+    assign eligible = mission_valid[p] && seq_room[p] && (local_room[p] || !refuse[p]);
 
     always_ff @(posedge clk) begin
       if (!rst_n || !mission_valid[p] || grant[p]) begin
@@ -139,17 +137,12 @@ module formal_wait_arb
       end
     end
 
+    // A BIST grant leaves the waiting head a counted cycle for its own
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
         a_wait : assert (wait_count < 4'(WAIT_BOUND));
+        a_bist_slack : assert (!(bist_grant && eligible && (wait_count >= 4'(WAIT_BOUND - 1))));
       end
-    end
-  end
-
-  // BIST never twice in a row while a mission request waits
-  always_ff @(posedge clk) begin
-    if (started && rst_n) begin
-      a_bist_alternates : assert (!(bist_grant && (mission_request != '0) && last_bist));
     end
   end
 

@@ -13,9 +13,7 @@ bind ow_share_req ow_formal_wait u_formal_wait (
     .ddr_ready      (ddr_ready),
     .bist_grant     (bist_grant),
     .forward_grant  (forward_grant),
-    .local_grant    (local_grant),
-    .mission_request(mission_request),
-    .last_bist      (last_bist)
+    .local_grant    (local_grant)
 );
 
 bind ow_share ow_formal_route u_formal_route (

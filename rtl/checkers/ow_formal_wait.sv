@@ -16,9 +16,7 @@ module ow_formal_wait
     input logic             ddr_ready,
     input logic             bist_grant,
     input logic [PORTS-1:0] forward_grant,
-    input logic [PORTS-1:0] local_grant,
-    input logic [PORTS-1:0] mission_request,
-    input logic             last_bist
+    input logic [PORTS-1:0] local_grant
 );
 
   localparam int unsigned WAIT_BOUND = 12;
@@ -62,6 +60,11 @@ module ow_formal_wait
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) wait_count < 4'(WAIT_BOUND))
     else $error("port %0d head waited %0d counted cycles", p, wait_count);
 
+    a_bist_slack :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        bist_grant && mission_valid[p] && eligible |-> wait_count < 4'(WAIT_BOUND - 1))
+    else $error("BIST granted with port %0d head at %0d counted cycles", p, wait_count);
+
     // Arbiter environment of the formal proof
     a_head_held :
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
@@ -75,13 +78,5 @@ module ow_formal_wait
     ))
     else $error("port %0d head lost its room while waiting", p);
   end
-
-  // ==========================================================================
-  // BIST alternation
-  // ==========================================================================
-  a_bist_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      bist_grant && (mission_request != '0) |-> !last_bist)
-  else $error("BIST granted twice in a row while a mission request waits");
 
 endmodule

@@ -52,10 +52,6 @@ module ow_share_chk
     input logic [WRITE_IDS-1:0] bist_write_outstanding,
 
     // Arbiters
-    input logic [PORTS-1:0] ar_request,
-    input logic [PORTS-1:0] aw_request,
-    input logic             ar_last_bist,
-    input logic             aw_last_bist,
     input logic [PORTS-1:0] ar_valid,
     input logic [PORTS-1:0] aw_valid,
     input logic [PORTS-1:0] aw_present,
@@ -264,6 +260,17 @@ module ow_share_chk
     a_aw_wait :
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) aw_wait < 5'(WAIT_BOUND))
     else $error("port %0d AW waited %0d counted cycles", p, aw_wait);
+
+    // A BIST grant leaves every waiting head a counted cycle for its own
+    a_ar_bist_slack :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        bist_ar_grant && ar_waiting |-> ar_wait < 5'(WAIT_BOUND - 1))
+    else $error("BIST granted on AR with port %0d head at %0d counted cycles", p, ar_wait);
+
+    a_aw_bist_slack :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        bist_aw_grant && aw_waiting |-> aw_wait < 5'(WAIT_BOUND - 1))
+    else $error("BIST granted on AW with port %0d head at %0d counted cycles", p, aw_wait);
   end
 
   // ==========================================================================
@@ -288,15 +295,6 @@ module ow_share_chk
       && !bist_write_outstanding[bist_aw_id[WRITE_ID_W-1:0]])
   else $error("BIST write ID %0d out of range or issued twice", bist_aw_id);
 
-  a_ar_bist_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      bist_ar_grant && (ar_request != '0) |-> !ar_last_bist)
-  else $error("BIST granted twice in a row on AR while a mission waits");
-
-  a_aw_bist_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-      bist_aw_grant && (aw_request != '0) |-> !aw_last_bist)
-  else $error("BIST granted twice in a row on AW while a mission waits");
 
   a_worder_depth :
   assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) 32'(worder_count) <= WORDER_DEPTH)

@@ -259,10 +259,8 @@ module ow_share
   // ==========================================================================
   // Read requests
   // ==========================================================================
-  logic     [PORTS-1:0] ar_request;
   logic                 ar_bist_eligible;
   logic     [PORTS-1:0] ar_refuse;
-  logic                 ar_last_bist;
   logic     [PORTS-1:0] ar_seq_room;
   logic     [PORTS-1:0] r_local_room;
   logic     [PORTS-1:0] r_local_waiting;
@@ -297,9 +295,7 @@ module ow_share
       .ddr_ready      (ddr.arready),
       .ddr_req        (ddr_ar),
       .stage_room     (ar_stage_room),
-      .bist_request   (ar_bist_eligible),
-      .mission_request(ar_request),
-      .last_bist      (ar_last_bist)
+      .bist_request   (ar_bist_eligible)
   );
 
   assign ar_grant    = ar_forward_grant | ar_local_grant;
@@ -319,10 +315,8 @@ module ow_share
   // ==========================================================================
   // Write requests
   // ==========================================================================
-  logic     [         PORTS-1:0]                   aw_request;
   logic                                            aw_bist_eligible;
   logic     [         PORTS-1:0]                   aw_refuse;
-  logic                                            aw_last_bist;
   logic     [         PORTS-1:0]                   aw_seq_room;
   logic     [         PORTS-1:0]                   b_local_room;
   logic     [         PORTS-1:0]                   b_local_waiting;
@@ -364,9 +358,7 @@ module ow_share
       .ddr_ready      (ddr.awready),
       .ddr_req        (ddr_aw),
       .stage_room     (aw_stage_room),
-      .bist_request   (aw_bist_eligible),
-      .mission_request(aw_request),
-      .last_bist      (aw_last_bist)
+      .bist_request   (aw_bist_eligible)
   );
 
   assign aw_grant    = aw_forward_grant | aw_local_grant;

@@ -36,19 +36,20 @@ module ow_share_req
     input  logic     ddr_ready,
     output ddr_req_t ddr_req,
 
-    // BIST eligible this cycle, stage room, and the checker view
-    output logic             stage_room,
-    output logic             bist_request,
-    output logic [PORTS-1:0] mission_request,
-    output logic             last_bist
+    // BIST eligible this cycle and stage room
+    output logic stage_room,
+    output logic bist_request
 );
 
   // ==========================================================================
   // Eligibility
   // ==========================================================================
   logic             out_room;
+  logic [PORTS-1:0] mission_request;
   logic [PORTS-1:0] mission_grant;
   logic [PORTS-1:0] mission_blocked;
+  logic [PORTS-1:0] mission_eligible;
+  logic [PORTS-1:0] mission_counted;
 
   assign bist_request = bist_valid && bist_allowed && bist_room && out_room;
   assign stage_room   = out_room;
@@ -58,20 +59,26 @@ module ow_share_req
         && (mission_refuse[p] ? local_room[p] : (out_room && forward_room));
     assign mission_blocked[p] = mission_valid[p] && seq_room[p] && !mission_refuse[p]
         && !(out_room && forward_room);
+    assign mission_eligible[p] = mission_valid[p] && seq_room[p]
+        && (local_room[p] || !mission_refuse[p]);
+    assign mission_counted[p] = seq_room[p]
+        && (mission_refuse[p] ? local_room[p] : (ddr_ready && forward_room));
     assign forward_grant[p] = mission_grant[p] && !mission_refuse[p];
     assign local_grant[p] = mission_grant[p] && mission_refuse[p];
   end
 
   ow_share_arb u_arb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .weight         (weight),
-      .bist_request   (bist_request),
-      .mission_request(mission_request),
-      .mission_blocked(mission_blocked),
-      .bist_grant     (bist_grant),
-      .mission_grant  (mission_grant),
-      .last_bist      (last_bist)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .weight          (weight),
+      .bist_request    (bist_request),
+      .mission_valid   (mission_valid),
+      .mission_eligible(mission_eligible),
+      .mission_counted (mission_counted),
+      .mission_request (mission_request),
+      .mission_blocked (mission_blocked),
+      .bist_grant      (bist_grant),
+      .mission_grant   (mission_grant)
   );
 
   // ==========================================================================
