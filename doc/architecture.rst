@@ -209,10 +209,15 @@ write-order queue of 16 fragments.
 
 AR and AW each have an arbiter among the BIST and the two mission ports. The
 mission ports share it by weighted round robin with weights of one to four.
-While a mission request waits on a channel the BIST is never granted twice in
-a row on it, so a waiting request sees at most nine other grants. The wait
-is therefore at most 11 of the 12 counted cycles that the specification
-allows. A mission write enters AW arbitration only once its
+The BIST goes first unless a waiting head holds it back. Each head keeps
+its own count of counted cycles, and refuses the BIST once that count plus
+the grants left in the other port's turn reaches 11. Every grant ahead of a
+head costs it at most one counted cycle, either in its own cycle or in a
+later cycle in which the controller stage drains the request, so the head
+is granted by its twelfth counted cycle. The count and the sum are a few
+bits from flops, and the BIST takes every slot that the heads can spare,
+which a one-channel element needs when the controller's other channel is
+faster. A mission write enters AW arbitration only once its
 first W beat is at the port, so a slow W stream on one port cannot fill the
 write-order queue ahead of the other port.
 
@@ -245,10 +250,8 @@ ones.
 -------------
 
 Each mission port cuts its AR and AW heads into fragments of at most two
-beats, so one BIST grant per fragment reaches the 1/8 share within the wait
-bound. Without fragments, 16-beat mission reads cap the BIST at 1/17 of the
-beats, and four-beat fragments still hold an element that only writes to 1/9
-when the mission beats are half reads. The fragment head is a register in front of the arbiters, and the next
+beats, so the BIST needs few grants between two mission grants to take its
+share. The fragment head is a register in front of the arbiters, and the next
 fragment's address changes only in bits below 12, so a long burst gives one
 fragment a cycle. A write's W credit counts beats that entered the port
 against beats claimed by granted fragments, so a fragment becomes eligible

@@ -842,9 +842,7 @@ requests of different ports, or of different IDs, is free.
 
 AR and AW each have an arbiter between the BIST and the two mission ports.
 The mission ports share each arbiter by weighted round robin, a port taking
-up to its PORT_WEIGHT grants in a row while the other port waits. While a
-mission request takes part in arbitration on a channel the BIST is never
-granted twice in a row on that channel.
+up to its PORT_WEIGHT grants in a row while the other port waits.
 
 A mission fragment reaches the head of its port in the second cycle after
 the address handshake of its burst at the port, or in the cycle after the
@@ -860,6 +858,18 @@ outstanding on that channel of the port, are not counted either. A fragment
 answered locally with an error counts as granted when the local responder
 accepts it. The bound holds in every mode, with the BIST at any share and
 any bucket level.
+
+A BIST request that may be granted (section 10.6) goes ahead of the mission
+ports unless a mission fragment holds it back. A fragment holds the BIST
+back on its channel while its counted cycles so far, plus the grants left in
+the other port's turn, are 11 or more. The grants left are zero when the
+fragment's own port holds the turn, and otherwise the PORT_WEIGHT of the
+port holding the turn less the grants that port has taken in it. A fragment
+whose ID is at the outstanding limit, or whose local responder is full,
+holds nothing back. Every grant ahead of a fragment costs it at most one
+counted cycle, at once or when the controller stage drains, so the BIST can
+be granted many times in a row while fragments wait and every fragment is
+still granted by its twelfth counted cycle.
 
 Every granted request, of a mission port or of the BIST, is valid at the
 controller port in the cycle after its grant, or in the cycle after the
@@ -887,11 +897,11 @@ minus one, and every other field is the burst's. FIXED and WRAP bursts,
 locked bursts and INCR bursts of one or two beats are sent whole as one
 fragment.
 
-Two beats is the largest fragment that lets a BIST element of one channel
-reach its share. While a mission fragment takes part in arbitration, the
-BIST takes at most one grant per mission grant on that channel, so with
-four-beat fragments and the mission beats split evenly between reads and
-writes a write-only element would be held to 1/9 of the beats.
+Short fragments let the BIST take its share with few grants between two
+mission grants. A BIST element that uses one channel needs about one grant
+for every mission beat on that channel when the controller's other channel
+is the faster one, and a fragment's wait bound leaves room for a limited
+number of grants ahead of it (section 10.3).
 
 Each fragment has its own grant, and requests of the other port or the BIST
 may be granted between the fragments of one burst. The fragments of a burst
@@ -993,6 +1003,4 @@ data beats on R and W in every 4,096-cycle window of the run. An element
 with both reads and writes keeps the steps of one row in order (section
 10.1), so walked with the column or the row fastest over a small window it
 can have too few requests ready to take its share. Walked with the bank
-group fastest it has 16 row keys in flight. A mission fragment still never
-sees two BIST grants in a row on its channel while it takes part in
-arbitration.
+group fastest it has 16 row keys in flight.
