@@ -70,7 +70,6 @@ module formal_wait_arb
   // Reset and previous values
   // ==========================================================================
   logic                           started = 1'b0;
-  logic [PORTS-1:0][WEIGHT_W-1:0] weight_q;
   logic [PORTS-1:0]               refuse_q;
   logic [PORTS-1:0]               waiting_q;
   logic [PORTS-1:0]               eligible_q;
@@ -78,7 +77,6 @@ module formal_wait_arb
 
   always_ff @(posedge clk) begin
     started    <= 1'b1;
-    weight_q   <= weight;
     refuse_q   <= refuse;
     waiting_q  <= rst_n ? (mission_valid & ~grant) : '0;
     eligible_q <= seq_room & (local_room | ~refuse);
@@ -89,9 +87,10 @@ module formal_wait_arb
   // ==========================================================================
   // The port stage holds its head until the grant. Only the port's own grants
   // use up its per-ID room and its local responder slots, so once the head is
-  // eligible it stays so until granted. Weights and mode are register values
-  // that stay put while requests wait. Online, the firewall can refuse the
-  // head of one port and forward the other, which MIXED allows.
+  // eligible it stays so until granted. The mode is a register value that
+  // stays put while requests wait, and the weights may change in any cycle.
+  // Online, the firewall can refuse the head of one port and forward the
+  // other, which MIXED allows.
   always_comb begin
     if (!MIXED) begin
       assume (refuse[PORT_TM] == refuse[PORT_CPU]);
@@ -99,7 +98,6 @@ module formal_wait_arb
     if (!started) begin
       assume (!rst_n);
     end else begin
-      assume (weight == weight_q);
       assume (refuse == refuse_q);
     end
   end
@@ -141,7 +139,8 @@ module formal_wait_arb
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
         a_wait : assert (wait_count < 4'(WAIT_BOUND));
-        a_bist_slack : assert (!(bist_grant && eligible && (wait_count >= 4'(WAIT_BOUND - 1))));
+        a_wait_margin : assert (wait_count < 4'(WAIT_BOUND - 2));
+        a_bist_slack : assert (!(bist_grant && eligible && (wait_count >= 4'(WAIT_BOUND - 3))));
       end
     end
   end

@@ -20,6 +20,7 @@ module ow_formal_wait
 );
 
   localparam int unsigned WAIT_BOUND = 12;
+  localparam int unsigned HOLD_AT = 9;
 
   logic reset_seen;
   bit   armed = 1'b0;
@@ -62,7 +63,7 @@ module ow_formal_wait
 
     a_bist_slack :
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-        bist_grant && mission_valid[p] && eligible |-> wait_count < 4'(WAIT_BOUND - 1))
+        bist_grant && mission_valid[p] && eligible |-> wait_count < 4'(HOLD_AT))
     else $error("BIST granted with port %0d head at %0d counted cycles", p, wait_count);
 
     // Arbiter environment of the formal proof

@@ -138,8 +138,10 @@ module ow_share_chk
     end
   end
 
-  // Counted cycles a waiting head may see before its grant
+  // Counted cycles a waiting head may see before its grant, and the counted
+  // wait at which a head alone holds the BIST back
   localparam int unsigned WAIT_BOUND = 12;
+  localparam int unsigned HOLD_AT = 9;
 
   // ==========================================================================
   // Controller handshakes
@@ -261,15 +263,14 @@ module ow_share_chk
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed) aw_wait < 5'(WAIT_BOUND))
     else $error("port %0d AW waited %0d counted cycles", p, aw_wait);
 
-    // A BIST grant leaves every waiting head a counted cycle for its own
     a_ar_bist_slack :
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-        bist_ar_grant && ar_waiting |-> ar_wait < 5'(WAIT_BOUND - 1))
+        bist_ar_grant && ar_waiting |-> ar_wait < 5'(HOLD_AT))
     else $error("BIST granted on AR with port %0d head at %0d counted cycles", p, ar_wait);
 
     a_aw_bist_slack :
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-        bist_aw_grant && aw_waiting |-> aw_wait < 5'(WAIT_BOUND - 1))
+        bist_aw_grant && aw_waiting |-> aw_wait < 5'(HOLD_AT))
     else $error("BIST granted on AW with port %0d head at %0d counted cycles", p, aw_wait);
   end
 

@@ -16,43 +16,76 @@ module ow_share_arb
     input  logic [PORTS-1:0] mission_eligible,
     input  logic [PORTS-1:0] mission_counted,
     input  logic [PORTS-1:0] mission_request,
-    input  logic [PORTS-1:0] mission_blocked,
     output logic             bist_grant,
     output logic [PORTS-1:0] mission_grant
 );
 
-  // A head refuses the BIST once its counted wait and the grants ahead of it
-  // pass this sum, so it is granted by its twelfth counted cycle at the latest
-  localparam int unsigned SLACK_LIMIT = 10;
+  // A head holds the BIST back once its counted wait and the grants ahead of
+  // it reach this sum, two counted cycles inside the specification's bound
+  localparam int unsigned HOLD_AT = 9;
   localparam int unsigned WAIT_W = 4;
   localparam int unsigned SUM_W = WAIT_W + 1;
+  localparam int unsigned TURN_BALANCE_W = WEIGHT_W + 1;
 
   // ==========================================================================
   // State
   // ==========================================================================
-  logic                                 owner;
-  logic [WEIGHT_W-1:0]                  taken;
-  logic [   PORTS-1:0][  WAIT_W-1:0]    wait_count;
+  logic signed [TURN_BALANCE_W-1:0]                 balance;
+  logic        [    PORTS-1:0][WEIGHT_W-1:0]   weight_used;
+  logic        [    PORTS-1:0][  WAIT_W-1:0]   wait_count;
+
+  // ==========================================================================
+  // Interleaved weighted round robin
+  // ==========================================================================
+  // While both ports ask, the traffic manager goes first at a balance of
+  // zero or less and the CPU above zero. A grant to the port that goes first
+  // moves the balance by the other port's weight, so the grants follow the
+  // weight ratio with the ports interleaved, and the balance stays within
+  // the CPU's weight above zero and the traffic manager's below.
+  logic first;
+
+  assign first = (balance > 0) ? 1'(PORT_CPU) : 1'(PORT_TM);
+
+  // Grants the port going first takes before the other port's head, counted
+  // as the steps of that port's weight needed to carry the balance across
+  function automatic logic [WEIGHT_W-1:0] steps(input logic [WEIGHT_W-1:0] span,
+                                                input logic [WEIGHT_W-1:0] step);
+    logic [WEIGHT_W-1:0] left;
+    steps = '0;
+    left  = span;
+    for (int i = 0; i < 4; i++) begin
+      if (left != '0) begin
+        steps = steps + 1'b1;
+        left  = (left > step) ? (left - step) : '0;
+      end
+    end
+  endfunction
+
+  logic [PORTS-1:0][WEIGHT_W-1:0] ahead;
+
+  always_comb begin
+    ahead[PORT_TM]  = '0;
+    ahead[PORT_CPU] = '0;
+    if (balance > 0) begin
+      ahead[PORT_TM] = steps(WEIGHT_W'(balance), weight_used[PORT_TM]);
+    end else begin
+      ahead[PORT_CPU] = steps(WEIGHT_W'(1 - balance), weight_used[PORT_CPU]);
+    end
+  end
 
   // ==========================================================================
   // Head deadlines
   // ==========================================================================
-  // Every BIST grant, and every grant left in the other port's turn, can
-  // cost a waiting head one counted cycle, either at once or as a later
-  // cycle in which the controller stage drains. A head refuses the BIST
-  // once its counted wait and the grants ahead of it leave no such cycle.
-  logic [WEIGHT_W-1:0] turn_left;
-  logic [   PORTS-1:0] deadline;
+  // Every BIST grant and every grant ahead can cost a waiting head one
+  // counted cycle, either at once or as a later cycle in which the
+  // controller stage drains.
+  logic [PORTS-1:0] hold;
 
-  assign turn_left = (weight[owner] > taken) ? (weight[owner] - taken) : WEIGHT_W'(1);
+  for (genvar p = 0; p < PORTS; p++) begin : g_hold
+    logic [SUM_W-1:0] slack_used;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_deadline
-    logic [WEIGHT_W-1:0] ahead;
-    logic [   SUM_W-1:0] slack_used;
-
-    assign ahead       = (owner == 1'(p)) ? '0 : turn_left;
-    assign slack_used  = SUM_W'(wait_count[p]) + SUM_W'(ahead);
-    assign deadline[p] = mission_eligible[p] && (slack_used > SUM_W'(SLACK_LIMIT));
+    assign slack_used = SUM_W'(wait_count[p]) + SUM_W'(ahead[p]);
+    assign hold[p]    = mission_eligible[p] && (slack_used >= SUM_W'(HOLD_AT));
 
     always_ff @(posedge clk) begin
       if (!rst_n || !mission_valid[p] || mission_grant[p]) begin
@@ -66,14 +99,12 @@ module ow_share_arb
   // ==========================================================================
   // Choice
   // ==========================================================================
-  logic mission_any;
   logic pick;
   logic pick_valid;
 
-  assign mission_any = |mission_request;
-  assign bist_grant  = bist_request && !(|deadline);
-  assign pick_valid  = mission_any && !bist_grant;
-  assign pick        = mission_request[owner] ? owner : !owner;
+  assign bist_grant = bist_request && !(|hold);
+  assign pick_valid = (|mission_request) && !bist_grant;
+  assign pick       = mission_request[first] ? first : !first;
 
   always_comb begin
     mission_grant = '0;
@@ -83,32 +114,33 @@ module ow_share_arb
   end
 
   // ==========================================================================
-  // Weighted round robin
+  // Balance
   // ==========================================================================
-  // While the owner's forwarded head waits only for room in the controller
-  // stage, a grant to the other port does not take the turn. Otherwise a
-  // port whose heads are refused locally could win a fresh turn each time
-  // the stage is full for one cycle, and the owner's wait would have no
-  // bound. A grant made while the owner has no head, or is held by its own
-  // port, passes the turn as usual.
-  logic                counted;
-  logic [WEIGHT_W-1:0] taken_next;
+  // A grant to the port that does not go first leaves the balance alone.
+  // A PORT_WEIGHT write sets it to 1 or 0 on its side of zero, which only
+  // shortens what any waiting head has ahead of it.
+  logic signed [TURN_BALANCE_W-1:0] balance_granted;
 
-  assign counted    = pick_valid && ((pick == owner) || !mission_blocked[owner]);
-  assign taken_next = ((pick == owner) ? taken : '0) + 1'b1;
+  always_comb begin
+    balance_granted = balance;
+    if (pick_valid && (pick == first)) begin
+      if (first == 1'(PORT_TM)) begin
+        balance_granted = balance + TURN_BALANCE_W'(weight_used[PORT_CPU]);
+      end else begin
+        balance_granted = balance - TURN_BALANCE_W'(weight_used[PORT_TM]);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owner <= 1'b0;
-      taken <= '0;
-    end else if (counted) begin
-      if (taken_next >= weight[pick]) begin
-        owner <= !pick;
-        taken <= '0;
-      end else begin
-        owner <= pick;
-        taken <= taken_next;
-      end
+      balance     <= '0;
+      weight_used <= {PORTS{WEIGHT_W'(1)}};
+    end else if (weight != weight_used) begin
+      balance     <= (balance_granted > 0) ? TURN_BALANCE_W'(1) : '0;
+      weight_used <= weight;
+    end else begin
+      balance <= balance_granted;
     end
   end
 

@@ -47,7 +47,6 @@ module ow_share_req
   logic             out_room;
   logic [PORTS-1:0] mission_request;
   logic [PORTS-1:0] mission_grant;
-  logic [PORTS-1:0] mission_blocked;
   logic [PORTS-1:0] mission_eligible;
   logic [PORTS-1:0] mission_counted;
 
@@ -57,8 +56,6 @@ module ow_share_req
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign mission_request[p] = mission_valid[p] && seq_room[p]
         && (mission_refuse[p] ? local_room[p] : (out_room && forward_room));
-    assign mission_blocked[p] = mission_valid[p] && seq_room[p] && !mission_refuse[p]
-        && !(out_room && forward_room);
     assign mission_eligible[p] = mission_valid[p] && seq_room[p]
         && (local_room[p] || !mission_refuse[p]);
     assign mission_counted[p] = seq_room[p]
@@ -76,7 +73,6 @@ module ow_share_req
       .mission_eligible(mission_eligible),
       .mission_counted (mission_counted),
       .mission_request (mission_request),
-      .mission_blocked (mission_blocked),
       .bist_grant      (bist_grant),
       .mission_grant   (mission_grant)
   );
