@@ -208,16 +208,19 @@ write-order queue of 16 fragments.
 ---------------
 
 AR and AW each have an arbiter among the BIST and the two mission ports. The
-mission ports share it by weighted round robin with weights of one to four.
-The BIST goes first unless a waiting head holds it back. Each head keeps
-its own count of counted cycles, and refuses the BIST once that count plus
-the grants left in the other port's turn reaches 11. Every grant ahead of a
-head costs it at most one counted cycle, either in its own cycle or in a
-later cycle in which the controller stage drains the request, so the head
-is granted by its twelfth counted cycle. The count and the sum are a few
-bits from flops, and the BIST takes every slot that the heads can spare,
-which a one-channel element needs when the controller's other channel is
-faster. A mission write enters AW arbitration only once its
+mission ports share it by weighted round robin with weights of one to four,
+their grants interleaved by a small signed balance rather than taken in
+turns of a whole weight, so a waiting head has at most one grant of the
+other port ahead of it when the weights are equal. The BIST goes first
+unless a waiting head blocks it. Each head keeps its own count of counted
+cycles and blocks the BIST once that count plus the grants ahead of it
+reaches 9. Every grant ahead of a head costs it at most one counted cycle,
+either in its own cycle or in a later cycle in which the controller stage
+drains the request, so the head is granted by its tenth counted cycle, two
+inside the bound. The BIST takes every other slot, which an element that
+uses one channel needs when the controller's other channel is faster. A
+PORT_WEIGHT write moves the balance to 1 or 0 on its side of zero, which
+never adds a grant ahead of a waiting head. A mission write enters AW arbitration only once its
 first W beat is at the port, so a slow W stream on one port cannot fill the
 write-order queue ahead of the other port.
 

@@ -841,8 +841,17 @@ requests of different ports, or of different IDs, is free.
 -------------------------------
 
 AR and AW each have an arbiter between the BIST and the two mission ports.
-The mission ports share each arbiter by weighted round robin, a port taking
-up to its PORT_WEIGHT grants in a row while the other port waits.
+The mission ports share each arbiter by weighted round robin with their
+grants interleaved. A signed balance, cleared by the block reset, decides
+which port goes first while both ask: the traffic manager at a balance of
+zero or less, and the CPU above zero. A grant to the port that goes first
+adds the CPU's PORT_WEIGHT to the balance when that port is the traffic
+manager, and takes the traffic manager's PORT_WEIGHT from it when that port
+is the CPU. A grant to the other port, made while the first does not ask,
+leaves the balance unchanged. While both ports ask, their grants follow the
+ratio of their weights, and a port takes at most its weight divided by the
+other's, rounded up, grants in a row. In the cycle after PORT_WEIGHT
+changes, the balance becomes 1 if it is above zero and 0 otherwise.
 
 A mission fragment reaches the head of its port in the second cycle after
 the address handshake of its burst at the port, or in the cycle after the
@@ -859,17 +868,20 @@ answered locally with an error counts as granted when the local responder
 accepts it. The bound holds in every mode, with the BIST at any share and
 any bucket level.
 
-A BIST request that may be granted (section 10.6) goes ahead of the mission
-ports unless a mission fragment holds it back. A fragment holds the BIST
-back on its channel while its counted cycles so far, plus the grants left in
-the other port's turn, are 11 or more. The grants left are zero when the
-fragment's own port holds the turn, and otherwise the PORT_WEIGHT of the
-port holding the turn less the grants that port has taken in it. A fragment
-whose ID is at the outstanding limit, or whose local responder is full,
-holds nothing back. Every grant ahead of a fragment costs it at most one
-counted cycle, at once or when the controller stage drains, so the BIST can
-be granted many times in a row while fragments wait and every fragment is
-still granted by its twelfth counted cycle.
+A BIST request with its tokens and room (section 10.6) goes ahead of the
+mission ports unless a mission fragment blocks it. A fragment blocks the
+BIST on its channel while the counted cycles of its wait before the present
+cycle, plus the grants ahead of it, are 9 or more. The grants ahead are zero
+when the fragment's port goes first. Otherwise they are the grants that the
+other port takes before the balance changes sides, which is b divided by
+the traffic manager's weight, rounded up, for a traffic manager fragment at
+a balance b above zero, and 1 - b divided by the CPU's weight, rounded up,
+for a CPU fragment at a balance b of zero or less. A fragment whose ID is at
+the outstanding limit, or whose local responder is full, does not block the
+BIST. Each grant ahead of a fragment costs it at most one counted cycle, at
+once or in a later cycle in which the two-slot controller stage drains, so
+every fragment is granted by its tenth counted cycle and the BIST can be
+granted many times in a row while fragments wait.
 
 Every granted request, of a mission port or of the BIST, is valid at the
 controller port in the cycle after its grant, or in the cycle after the
@@ -897,11 +909,11 @@ minus one, and every other field is the burst's. FIXED and WRAP bursts,
 locked bursts and INCR bursts of one or two beats are sent whole as one
 fragment.
 
-Short fragments let the BIST take its share with few grants between two
-mission grants. A BIST element that uses one channel needs about one grant
-for every mission beat on that channel when the controller's other channel
-is the faster one, and a fragment's wait bound leaves room for a limited
-number of grants ahead of it (section 10.3).
+Two-beat fragments keep the BIST's need within the grants that the wait
+bound leaves it. A BIST element that uses one channel needs 1/(8f - 1)
+grants for each mission beat on that channel, where f is that channel's part
+of all data beats, so about one grant for each mission beat when the
+channel carries a quarter of the beats.
 
 Each fragment has its own grant, and requests of the other port or the BIST
 may be granted between the fragments of one burst. The fragments of a burst

@@ -35,8 +35,8 @@ ow_share_port         input stages of one mission port, W credits and W
                       disposition, output stages for R and B
 ow_share_req          eligibility, arbiter and controller stage of one
                       request channel (AR or AW)
-ow_share_arb          weighted round robin between the mission ports and the
-                      BIST alternation rule
+ow_share_arb          interleaved weighted round robin between the mission
+                      ports, head wait counts and the BIST's hold-back
 ow_share_worder       write-order queue, BIST write data queue, W beat select
 ow_share_route        source decode and stray check of one response channel
 ow_share_track        issue, completion and forward counts per ID of one
@@ -106,28 +106,38 @@ Mission AW      as mission AR, with the first W beat of the burst in the port
 ==============  =============================================================
 
 The arbiter grants one requester a channel a cycle. The mission ports share
-by weighted round robin. The port that owns the turn is granted while it
-asks, up to its weight in a row, and the turn then passes to the other port.
-A port that asks while the owner does not is granted. It takes the turn
-when the owner has no head or its head is held by its own port. While the
-owner's forwarded head waits only for room in the controller stage, that
-grant neither takes the turn nor counts as the mission grant that lets the
-BIST in again. The BIST is granted when it asks, except directly after a BIST
-grant while a mission port asks. Without the stage rule a port whose heads
-are refused locally could win a fresh turn, or let a BIST grant through, in
-every cycle in which the stage is full after a BIST grant, and the owner's
-wait had no bound (proofs wait_arb, mixed tasks, and wait_online). A grant to a refused request is its acceptance into the
-local responder, and a grant to a forwarded request pushes it into a
-two-slot controller stage. The grant is computed from registered buffer
-heads and counts in one cycle. The firewall decision of a mission head is
-part of that cycle (section 7.2).
+it by interleaved weighted round robin. A signed balance of four bits picks
+the port that goes first while both ask, the traffic manager at zero or
+less and the CPU above zero. A grant to that port moves the balance by the
+other port's weight, and a grant to the other port, made while the first
+does not ask, leaves it alone. The balance therefore stays above minus the
+traffic manager's weight and at most the CPU's weight, and a port whose
+forwarded head waits for room in the controller stage keeps its place. The
+weights in use are a copy of the register fields. When the fields differ
+from the copy, the copy is reloaded and the balance is set to 1 or 0 on its
+side of zero, which can only shorten what a waiting head has ahead of it.
 
-A waiting mission request sees at most four grants of the other port and a
-BIST grant before each and before its own, so its own grant is at most the
-tenth. Each cycle in which the controller is ready leads to a grant in that
-cycle or the next, because the controller stage's ready is a register. The
-wait is therefore at most 11 of the counted cycles of the interface
-specification, section 10.3, within its bound of 12.
+Each port's head has a counter of the counted cycles of the interface
+specification, section 10.3, cleared by its grant or when the port has no
+head. The grants ahead of the head are zero when its port goes first, and
+otherwise the steps of the other port's weight that carry the balance
+across zero, at most four, from a short loop over the balance. A head
+blocks the BIST while the counter plus the grants ahead is 9 or more, unless
+its ID is at the outstanding limit or its local responder is full. The BIST
+is granted when it asks and no head blocks it. A grant to a refused request
+is its acceptance into the local responder, and a grant to a forwarded
+request pushes it into a two-slot controller stage. The grant is computed
+from registered buffer heads and counts in one cycle. The firewall decision
+of a mission head is part of that cycle (section 7.2).
+
+A BIST grant or a grant ahead costs a waiting head at most one counted
+cycle. A grant in a cycle with the controller ready is that cycle, and a
+grant in a cycle without it can fill the stage's skid slot, which costs
+the head the next ready cycle, in which no forwarded request can ask. While
+a head waits the counter plus the grants ahead therefore rises only through
+BIST grants, and only below 9, so the head is granted with at most 9
+counted cycles, within the bound of 12 (proof wait_arb, with the weights
+changing in any cycle).
 
 3 Fragments
 ===========
@@ -535,8 +545,9 @@ due next are held back (``order_hold``), because the beats of its own
 earlier writes may wait in the write-order queue behind that fragment. A
 port that leaves R or B untaken stops that controller channel for every
 source (section 11), and the controller's request queue then fills, so
-``ctrl_untaken`` exempts the heads of both ports. The alternation rule
-counts only heads that take part in arbitration.
+``ctrl_untaken`` exempts the heads of both ports. A head at its ID limit, or
+behind a full local responder, does not block the BIST in the arbiter
+either.
 
 The port's ``wvalid``, ``rready`` and ``bready`` and the controller's
 ``wready`` reach the refill select through a few gates, alongside the path
@@ -558,9 +569,8 @@ the BIST read request is eligible on AR, the BIST write request is kept out
 of AW arbitration in that cycle, so AW grants a waiting mission fragment
 instead. The three outcomes of no, one and two grants are formed ahead of the
 grants, which only select one. The block reset and the soft reset clear the
-bucket. In offline mode the BIST needs no token and grants spend none. The
-arbiter still never grants the BIST twice in a row on a channel while a
-mission head asks.
+bucket. In offline mode the BIST needs no token and grants spend none, and
+only the heads' hold-back limits its grants.
 
 9 Resets
 ========
@@ -640,7 +650,7 @@ drives the busy mask, the window tests mark every window busy while the
 engine or the BIST model holds an op.
 
 The checker ``ow_share_chk`` is bound in and carries the handshake, count and
-alternation properties and the wait bound as assertions. For the windows it
+hold-back properties and the wait bound as assertions. For the windows it
 recomputes every mission lane against the windows and the held slots, and
 asserts that no mission fragment is forwarded into a closed window, that
 every refused fragment lies in one, that a BIST grant takes a stage head
