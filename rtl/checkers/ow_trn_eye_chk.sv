@@ -76,17 +76,26 @@ module ow_trn_eye_chk
   logic                                 eye_mode;
   logic                                 wl_mode;
 
-  // Earlier values: history[k] is the value k + 1 cycles ago
+  // Earlier values: history[k] is the value k + 1 cycles ago. They are reset
+  // with the unit, because a reset of one cycle would otherwise leave results
+  // of the lost sweep in them after the counters have cleared.
   logic [RESULT_LATENCY-1:0]            end_history;
   logic [  VREF_LATENCY-1:0]            vref_end_history;
   logic [  VOTE_LATENCY-1:0][BYTES-1:0] taken_history;
   logic [  VOTE_LATENCY-1:0]            begin_history;
 
   always_ff @(posedge clk) begin
-    end_history      <= {end_history[RESULT_LATENCY-2:0], sweep_end};
-    vref_end_history <= {vref_end_history[VREF_LATENCY-2:0], vref_end};
-    taken_history    <= {taken_history[VOTE_LATENCY-2:0], result_taken};
-    begin_history    <= {begin_history[VOTE_LATENCY-2:0], sweep_begin};
+    if (!rst_n) begin
+      end_history      <= '0;
+      vref_end_history <= '0;
+      taken_history    <= '0;
+      begin_history    <= '0;
+    end else begin
+      end_history      <= {end_history[RESULT_LATENCY-2:0], sweep_end};
+      vref_end_history <= {vref_end_history[VREF_LATENCY-2:0], vref_end};
+      taken_history    <= {taken_history[VOTE_LATENCY-2:0], result_taken};
+      begin_history    <= {begin_history[VOTE_LATENCY-2:0], sweep_begin};
+    end
   end
 
   assign eye_mode = (mode == SWEEP_READ_EYE) || (mode == SWEEP_WRITE_EYE);

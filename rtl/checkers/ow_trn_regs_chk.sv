@@ -139,17 +139,27 @@ module ow_trn_regs_chk
   logic                  irq_before;
   logic                  start_allowed_before;
 
+  // The checks that take busy_before and start_allowed_before without
+  // reset_before see the reset cycle as one with no run and no START allowed.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_before          <= 1'b0;
+      start_allowed_before <= 1'b0;
+    end else begin
+      busy_before <= busy;
+      start_allowed_before <= !busy && train_mask != '0 && (train_mask & ~present_mask) == '0 &&
+                              step_mask != '0 && sweep_bursts != '0 && sweep_bursts <= VOTE_W'(16);
+    end
+  end
+
   always_ff @(posedge clk) begin
     setup_before <= rst_n && psel && !penable;
-    busy_before <= busy;
     lock_before <= busy || run_owned;
     refused_before <= pready && pslverr;
     reset_before <= !rst_n;
     locked_before <= locked_cfg;
     events_before <= irq_events;
     irq_before <= |(irq_status & irq_enable);
-    start_allowed_before <= !busy && train_mask != '0 && (train_mask & ~present_mask) == '0 &&
-                            step_mask != '0 && sweep_bursts != '0 && sweep_bursts <= VOTE_W'(16);
   end
 
   // Access-phase cycles of the current transfer
@@ -210,7 +220,11 @@ module ow_trn_regs_chk
   logic start_written_before;
 
   always_ff @(posedge clk) begin
-    start_written_before <= pready && !pslverr && start_access;
+    if (!rst_n) begin
+      start_written_before <= 1'b0;
+    end else begin
+      start_written_before <= pready && !pslverr && start_access;
+    end
   end
 
   a_start_written :
@@ -261,7 +275,11 @@ module ow_trn_regs_chk
   logic override_waiting_before;
 
   always_ff @(posedge clk) begin
-    override_waiting_before <= override_valid && !override_ready;
+    if (!rst_n) begin
+      override_waiting_before <= 1'b0;
+    end else begin
+      override_waiting_before <= override_valid && !override_ready;
+    end
   end
 
   a_override_window_hold :

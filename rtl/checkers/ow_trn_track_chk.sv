@@ -161,7 +161,11 @@ module ow_trn_track_chk
   logic                          step_taken;
 
   always_ff @(posedge clk) begin
-    applied_before_valid <= applied_valid;
+    if (!rst_n) begin
+      applied_before_valid <= 1'b0;
+    end else begin
+      applied_before_valid <= applied_valid;
+    end
     applied_before_rank  <= applied_rank;
     applied_before_kind  <= applied_kind;
     applied_before_index <= applied_index;
@@ -248,9 +252,15 @@ module ow_trn_track_chk
   logic [7:0] gate_threshold_before;
   logic       thresholds_stable;
 
+  // Cleared in reset, so that the thresholds count as changed by it
   always_ff @(posedge clk) begin
-    read_threshold_before <= read_threshold;
-    gate_threshold_before <= gate_threshold;
+    if (!rst_n) begin
+      read_threshold_before <= '0;
+      gate_threshold_before <= '0;
+    end else begin
+      read_threshold_before <= read_threshold;
+      gate_threshold_before <= gate_threshold;
+    end
   end
 
   assign thresholds_stable = read_threshold == read_threshold_before &&
