@@ -50,7 +50,11 @@ module ow_fmap_chk_bitmap #(
   logic [WORD_IDX_W-1:0] read_word_before;
 
   always_ff @(posedge clk) begin
-    update_before      <= update_valid;
+    if (!rst_n) begin
+      update_before <= 1'b0;
+    end else begin
+      update_before <= update_valid;
+    end
     update_word_before <= update_word;
     update_bit_before  <= update_bit;
     read_word_before   <= read_word;

@@ -207,21 +207,34 @@ module ow_regs_chk
     end
   end
 
+  // The checks that take these without reset_before see the reset cycle as
+  // one with no START allowed, no commit, drain or held window.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_legal_before     <= 1'b0;
+      start_allowed_before <= 1'b0;
+      closed_before        <= '0;
+      drain_before         <= 1'b0;
+      commit_before        <= 1'b0;
+    end else begin
+      map_legal_before <= map_legal;
+      start_allowed_before <= !seq_busy && !soft_reset_busy && seq_state != RUN_FATAL &&
+                              (mode == MODE_OFFLINE || share != '0);
+      closed_before <= windows_closed;
+      drain_before <= drain_busy;
+      commit_before <= window_commit;
+    end
+  end
+
   always_ff @(posedge clk) begin
     locked_before <= locked;
     reset_before <= !rst_n;
     busy_before <= seq_busy || start;
     refused_before <= pready && pslverr;
     setup_before <= rst_n && psel && !penable;
-    map_legal_before <= map_legal;
-    start_allowed_before <= !seq_busy && !soft_reset_busy && seq_state != RUN_FATAL &&
-                            (mode == MODE_OFFLINE || share != '0);
     window_before <= window_valid;
     windows_before <= windows;
     pending_before <= pending;
-    closed_before <= windows_closed;
-    drain_before <= drain_busy;
-    commit_before <= window_commit;
     changed_before <= window_changed;
     new_before <= window_new;
     irq_events_before <= irq_events;

@@ -379,7 +379,11 @@ module ow_seq_chk
   end
 
   always_ff @(posedge clk) begin
-    final_before <= !run_state;
+    if (!rst_n) begin
+      final_before <= 1'b1;
+    end else begin
+      final_before <= !run_state;
+    end
   end
 
   // Fence of the next boundary

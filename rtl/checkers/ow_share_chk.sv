@@ -413,8 +413,13 @@ module ow_share_chk
         assign forward_count = (c == 0) ? ar_outstanding[p][id] : aw_outstanding[p][id];
 
         always_ff @(posedge clk) begin
-          last_count  <= drain_count[c][p][id];
-          last_commit <= commit;
+          if (!rst_n) begin
+            last_count  <= '0;
+            last_commit <= 1'b0;
+          end else begin
+            last_count  <= drain_count[c][p][id];
+            last_commit <= commit;
+          end
         end
 
         a_drain_no_wrap :

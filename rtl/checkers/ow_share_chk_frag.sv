@@ -58,17 +58,23 @@ module ow_share_chk_frag
     assign split_kind = (head[c].burst == BURST_INCR) && !head[c].lock;
     assign beat_mask  = (PAGE_OFFSET_W'(1) << head[c].size) - 1'b1;
 
-    // Head and page one cycle back
+    // Head and page one cycle back. The flags are reset with the port, which
+    // empties its heads, so that a reset of one cycle is no change of a head.
     logic               held;
     logic               advanced;
     mission_req_t       head_q;
     logic         [7:0] rest_q;
 
     always_ff @(posedge clk) begin
-      held     <= head_valid[c] && !head_grant[c];
-      advanced <= head_grant[c] && !head[c].last_fragment;
-      head_q   <= head[c];
-      rest_q   <= head_rest[c];
+      if (!rst_n) begin
+        held     <= 1'b0;
+        advanced <= 1'b0;
+      end else begin
+        held     <= head_valid[c] && !head_grant[c];
+        advanced <= head_grant[c] && !head[c].last_fragment;
+      end
+      head_q <= head[c];
+      rest_q <= head_rest[c];
     end
 
     a_head_persistent :

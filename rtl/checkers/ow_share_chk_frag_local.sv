@@ -59,7 +59,11 @@ module ow_share_chk_frag_local
   logic [MISSION_ID_W-1:0] sent_id;
 
   always_ff @(posedge clk) begin
-    sent    <= send;
+    if (!rst_n) begin
+      sent <= 1'b0;
+    end else begin
+      sent <= send;
+    end
     sent_id <= out_id;
   end
 
