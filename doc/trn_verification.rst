@@ -125,7 +125,8 @@ data enables at TPHY_WRLAT and TRDDATA_EN after their command, and exactly
 one rank driving in write leveling. Refreshes are counted per rank on the
 model's own tREFI grid. Because the block's interval timer runs on another
 phase, one refresh beyond the eight owed or pulled in is allowed as grid
-phase.
+phase. A test that re-initializes the DRAM with a block reset starts the
+count again with nothing owed.
 
 2.4 What the model leaves out
 -----------------------------
@@ -214,6 +215,17 @@ trn_block_reset_traffic              outputs during reset and in the rising
 trn_block_reset_owned                reset while a run owns the DFI: run lost,
                                      request low, the controller's command passes
                                      in the first cycle after
+trn_block_reset_one_cycle            one-cycle resets of runs of one rank with
+                                     N = 1 and a random set of steps, each in the
+                                     first cycle from 1 to 3,000 cycles after the
+                                     grant in which the eye unit takes a result,
+                                     with the controller, PHY and DRAM
+                                     re-initialized with the block: STATE IDLE
+                                     and the request low after each, then a run
+                                     of every step with the CI sweeps of the
+                                     write tests ends DONE with no fail bit,
+                                     within the accuracy target, and with clean
+                                     mission traffic
 trn_abort_before_grant               ABORT with the request waiting: ABORTED, a
                                      later ack grants nothing; START with ABORT
                                      in one write starts nothing
@@ -379,7 +391,14 @@ test (``trn_read_train_1``) took 44 s.
 A run of these lists on Verilator (``python3 dv/run.py --sim verilator``)
 passed on earlier RTL and was not run again on the present RTL.
 
-The bound checkers are held off in reset and in the first cycle after it.
+The bound checkers are held off at every edge at which ``rst_n`` is sampled
+low, also when it rises in the time step of that edge. A value of an earlier
+cycle that a checker keeps in a register is either reset with the block or
+used only behind a flag that the reset clears, so that none from before a
+reset of one cycle reaches a check. At the first edge after such a reset,
+``$past`` and the other sampled-value functions still return values from
+before it, and every check that uses one there is gated by a signal that the
+reset clears.
 RD_VREF sweeps the read eye with the read DQS code at each Vref point
 (training interface specification, section 8.4), which trn_read_train_1 to _3
 and trn_read_far_vref check through the Vref they reach. The first data enable

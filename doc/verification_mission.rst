@@ -271,6 +271,14 @@ top_reset_block_mid_traffic   Block reset in a cycle with refused mission
                               read-write loop walked row fastest. The checks of
                               section 2.3, registers at reset values, then
                               fresh traffic in online mode
+top_reset_block_one_cycle     Six offline read-write loops under mission
+                              traffic, each ended by a block reset of one
+                              cycle in the first cycle with a mission fragment
+                              head waiting for its grant, from 1 to 400 cycles
+                              after the traffic starts. Then a reset of one
+                              cycle at the pulse of a commit that adds window
+                              0. STATE idle after each, WINDOW_STATUS zero,
+                              registers at reset values, then fresh traffic
 top_reset_soft_under_traffic  Soft reset with the BIST idle and forwarded
                               traffic running, which must go on unchanged.
                               Then two soft resets of an offline read-write

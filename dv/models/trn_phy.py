@@ -510,12 +510,15 @@ class PhyCore:
     def reset_state(self, dram=False):
         """Re-initialization after a block reset: transfers in flight are lost
         and the DRAM is precharged, as the controller would redo it. With dram
-        the mode registers go back to their mission values too, as after a
-        DRAM re-initialization."""
+        the mode registers go back to their mission values and the refresh
+        count starts again with nothing owed, as after a DRAM
+        re-initialization."""
         if dram:
+            ck = self.cycle * PHASES
             for rank in self.ranks:
                 rank.mr = list(self.mission)
                 rank.vref_training = False
+                rank.initial_debt = rank.refreshes - ck // self.timing.t_refi
         self.writes_owed.clear()
         self.reads_owed.clear()
         self.write_burst = None

@@ -5,7 +5,7 @@
 import logging
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 from axi_checkers import MODE_ONLINE, MissionBench, MissionMemory, ResetChecker, offline_run
 from top_env import TopEnv
@@ -18,6 +18,9 @@ MODE = 0x008
 STATUS = 0x00C
 STRAY_COUNT = 0x0E0
 READ_COUNT = 0x0F4
+WINDOW = 0x100
+WINDOW_COMMIT = 0x140
+WINDOW_STATUS = 0x144
 
 START = 1 << 0
 ABORT = 1 << 1
@@ -138,6 +141,84 @@ async def block_reset_mid_traffic(dut):
     bench.check_controller_memory(env.memory)
     bench.assert_clean("block reset")
     assert not reset.failures, f"outputs high during reset: {reset.failures[:4]}"
+
+
+# -----------------------------------------------------------------------------
+# One-cycle block reset
+# -----------------------------------------------------------------------------
+# Cycles of traffic before each reset starts to look for a waiting fragment head
+SHORT_RESET_OFFSETS = (1, 5, 20, 60, 150, 400)
+
+
+def head_waiting(port):
+    return (int(port.head_valid.value) & ~int(port.head_grant.value)) != 0
+
+
+async def wait_for(dut, condition, limit=2000):
+    """Rising edges until the condition holds in the cycle after one. Returns in a writable phase of that
+    cycle, so that rst_n driven then is sampled at the next edge."""
+    found = False
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if condition():
+            found = True
+            break
+    await Timer(1, "ps")
+    return found
+
+
+async def one_cycle_reset(dut, bench):
+    """rst_n low for the next edge alone, with the controller and both masters reset with the block."""
+    bench.cancel()
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.memory = MissionMemory()
+    await ClockCycles(dut.clk, 4)
+
+
+@cocotb.test()
+async def block_reset_one_cycle(dut):
+    env, bench = await bring_up(dut, seed=33)
+    ports = (dut.u_share.u_port_tm, dut.u_share.u_port_cpu)
+
+    # Offline runs under mission traffic, each reset taken with a fragment head waiting
+    waiting = 0
+    for offset in SHORT_RESET_OFFSETS:
+        await start_bist(env)
+        bench.launch(bursts=100, workers=3, gap=4)
+        await ClockCycles(dut.clk, offset)
+        waiting += await wait_for(dut, lambda: any(head_waiting(port) for port in ports))
+        await one_cycle_reset(dut, bench)
+        status = await env.read(STATUS)
+        assert status & 0xF == STATE_IDLE, f"offset {offset}: STATUS 0x{status:08x} after the reset"
+    assert waiting == len(SHORT_RESET_OFFSETS), f"only {waiting} resets met a waiting head"
+
+    # Online, reset at the pulse of a commit that adds a window
+    bench.launch(bursts=40, workers=2, gap=4)
+    await env.write(WINDOW, 1)
+    await env.write(WINDOW + 4, 100)
+    await env.write(WINDOW + 8, 115)
+    commit = cocotb.start_soon(env.write(WINDOW_COMMIT, 1))
+    pulse = await wait_for(dut, lambda: int(dut.u_regs.window_commit.value) == 1)
+    await one_cycle_reset(dut, bench)
+    await commit
+    assert pulse, "no commit pulse"
+    window_status = await env.read(WINDOW_STATUS)
+    assert window_status == 0, f"WINDOW_STATUS 0x{window_status:03x} after the reset"
+
+    # Registers at their reset values, traffic as before
+    for offset, expected in RESET_VALUES:
+        value = await env.read(offset)
+        if value != expected:
+            bench.sampler.error(f"register 0x{offset:03x} is 0x{value:08x} after the reset, expected 0x{expected:08x}")
+    bench.launch(bursts=20, workers=3)
+    await bench.join()
+    bench.check_complete()
+    bench.check_controller_memory(env.memory)
+    log.info(f"one-cycle resets: {waiting} with a fragment head waiting, one at a commit pulse")
+    bench.assert_clean("one-cycle block reset")
 
 
 # -----------------------------------------------------------------------------

@@ -7,6 +7,9 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
+from trn_checks import (CI_RD_VREF as TRAIN_RD_VREF, CI_SWEEP as TRAIN_SWEEP,
+                        CI_WR_VREF as TRAIN_WR_VREF, accuracy, masks, mission_traffic,
+                        run_training, setup_training)
 from trn_ctl import CTL_PORTS, GRANT_LATE, GRANT_REFUSE
 from trn_env import (CTRL_ABORT, CTRL_START, IRQ_ABORTED, IRQ_DONE, IRQ_FAILED, IRQ_NO_GRANT,
                      IRQ_PROTOCOL, REG, RESET, STATE_ABORTED, STATE_DONE, STATE_FAILED,
@@ -1237,6 +1240,76 @@ async def block_reset_owned(dut):
     await env.load_codes(0, env.skews.trained_codes(0))
     await env.cycles(40)
     await mission(env, 1500, problems, "after the reset in a run")
+    report(env, problems, dut._log)
+
+
+# Cycles after the grant from which a one-cycle reset waits for a result
+SHORT_RESET_OFFSETS = (1, 3, 10, 30, 90, 250, 600, 1100, 1700, 2300, 3000)
+ONE_BURST_SWEEP     = sweep_value(n=1, vote_limit=0, coarse=5, scan=2, eye=1)
+
+
+@cocotb.test()
+async def block_reset_one_cycle(dut):
+    """One-cycle resets in runs of one rank with N = 1 and a random set of
+    steps, each taken in the first cycle from 1 to 3,000 cycles after the
+    grant in which the eye unit takes a result, with the controller, PHY and
+    DRAM re-initialized with the block. Each run is lost, and a run of every
+    step afterwards trains the rank."""
+    env = TrnEnv(dut, watchdog=1_500_000)
+    await env.reset()
+    await env.program_timing()
+    problems = []
+    rng = random.Random(env.seed)
+    taken = dut.u_eye.result_taken
+    landed = 0
+
+    for offset in SHORT_RESET_OFFSETS:
+        steps = rng.randrange(1, 0x80)
+        await short_run_setup(env, steps=steps, sweep=ONE_BURST_SWEEP)
+        grants = len(env.ctl.grants)
+        await env.start()
+        for _ in range(20_000):
+            if len(env.ctl.grants) > grants:
+                break
+            await RisingEdge(dut.clk)
+        check(len(env.ctl.grants) > grants, problems, f"offset {offset}: no grant")
+        await env.cycles(offset)
+
+        # the reset is sampled at the edge that ends a cycle with a result
+        counting = False
+        for _ in range(20_000):
+            await FallingEdge(dut.clk)
+            counting = int(taken.value) != 0
+            if counting or env.ctl.master != "owned":
+                break
+        landed += counting
+        dut.rst_n.value = 0
+        env.core.reset_state(dram=True)
+        env.ctl.reset_state()
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await env.cycles(70)
+
+        status = await env.status()
+        dut._log.info("offset %d, steps %#04x: reset %s results, then %s", offset, steps,
+                      "with" if counting else "without", status)
+        check(status.state == STATE_IDLE and not status.busy and not status.owned, problems,
+              f"offset {offset}: after the one-cycle reset {status}")
+        check(int(dut.ctl_dfi_phymstr_req.value) == 0, problems,
+              f"offset {offset}: phymstr_req high after the reset")
+    check(landed >= len(SHORT_RESET_OFFSETS) - 2, problems,
+          f"only {landed} of {len(SHORT_RESET_OFFSETS)} resets met a result")
+
+    # every step from the codes the lost runs left in the PHY
+    await env.program_timing()
+    await setup_training(env, sweep=TRAIN_SWEEP, rd_vref=TRAIN_RD_VREF, wr_vref=TRAIN_WR_VREF)
+    status, cycles, own = await run_training(env, problems)
+    found = await masks(env, 0)
+    check(not found, problems, f"fail masks set after the resets: {found}")
+    accuracy(env, 0, problems)
+    for text in env.core.restored({0: env.core.ranks[0].mr[6] & 0x7F}):
+        problems.append(f"DRAM after the run: {text}")
+    await mission_traffic(env, problems, what="after the one-cycle resets", fresh=True)
     report(env, problems, dut._log)
 
 
