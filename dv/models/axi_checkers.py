@@ -1340,6 +1340,7 @@ class ShareMonitor:
     A data beat is a W beat accepted by the controller or an R beat returned
     by it. W beats are given to the source of their AW in AW order, and a W
     beat that leads its AW is counted in its own cycle once the AW is seen.
+    R beats are also kept apart, so each channel can be reported alone.
     """
 
     def __init__(self, sampler, ddr_prefix="ddr_axi"):
@@ -1347,6 +1348,8 @@ class ShareMonitor:
         self.start = None
         self.bist = []
         self.total = []
+        self.read_bist = []
+        self.read_total = []
         self.aw_owner = deque()
         self.w_early = deque()
         sampler.attach(self)
@@ -1355,6 +1358,8 @@ class ShareMonitor:
         self.start = cycle
         self.bist = []
         self.total = []
+        self.read_bist = []
+        self.read_total = []
 
     def on_cycle(self, sampler):
         if sampler.in_reset or self.start is None:
@@ -1364,10 +1369,14 @@ class ShareMonitor:
         index = len(self.total)
         self.bist.append(0)
         self.total.append(0)
+        self.read_bist.append(0)
+        self.read_total.append(0)
         if ddr.fire["r"]:
             self.total[index] += 1
+            self.read_total[index] += 1
             if split_downstream_id(sample(bus["rid"]))[0] == SOURCE_BIST:
                 self.bist[index] += 1
+                self.read_bist[index] += 1
         if ddr.fire["aw"]:
             self.aw_owner.append([split_downstream_id(sample(bus["awid"]))[0], sample(bus["awlen"]) + 1])
         if ddr.fire["w"]:
@@ -1403,8 +1412,12 @@ class ShareMonitor:
             if share > highest[0]:
                 highest = (share, begin + self.start)
         beats = total[last] - total[first]
+        read_beats = sum(self.read_total[first:last])
+        read_bist = sum(self.read_bist[first:last])
         return {"lowest": lowest, "highest": highest, "beats": beats,
-                "bist": bist[last] - bist[first], "cycles": last - first}
+                "bist": bist[last] - bist[first], "cycles": last - first,
+                "read_beats": read_beats, "read_bist": read_bist,
+                "write_beats": beats - read_beats, "write_bist": bist[last] - bist[first] - read_bist}
 
 
 def requests_touching(bench, byte_addr):
