@@ -318,79 +318,100 @@ reads and 32 open writes, as a controller's command queue does. The two
 slow-return cases leave the queue unbounded, so that every mission ID reaches
 its outstanding limit, and check that a head held there waits for the bucket.
 
-==============================  ==================================================
-Test                            Stimulus and checks
-==============================  ==================================================
-top_online_share_*              MODE online, window 0 over rows 0 to 255 of rank
-                                0, March C- looping over 16 rows of every bank
-                                walked bank group fastest, SHARE 32, both ports
-                                saturated outside the window by INCR bursts of 1,
-                                4, 16 or 256 beats (reads, writes, or both). After
-                                a settling window of 4,096 cycles, the BIST share
-                                of every 4,096-cycle window over three windows lies
-                                from 11.5% to 13.5%. ``_stalls`` stalls AR, AW, W,
-                                R and B 20% each, ``_ar_r_stalls`` AR and R
-top_online_share_column_walk    As above with March C- walked column fastest. The
-                                figure is printed and not judged
-top_online_wait_online          Both ports flooded at weights (1,1), (4,4), (1,4)
-                                and (4,1), bursts of up to 64 beats, AR and AW
-                                stalled 40%, beside an online March C- run
-top_online_wait_diagnostic      The same beside a diagnostic run of one element
-top_online_wait_share_top       The online case at SHARE 255
-top_online_firewall_random      Random windows in ranks 0 and 1, 14 commits, some
-                                while a set drains or is pending, some changing
-                                the BIST window, random INCR, FIXED and WRAP
-                                traffic from six workers, a March C- run in window
-                                0 restarted after a window change or an ABORT. The
-                                firewall scoreboard, VIOL_COUNT equal to the
-                                refused fragments, VIOL_ADDR one that can have
-                                been refused first, IRQ VIOLATION
-top_online_commit_map_check     A row select at AXI bit 11 written with no window
-                                active, then a commit of a valid window: PSLVERR,
-                                IRQ MAP_ERROR, no window active or pending, a
-                                burst from row 100 into row 101 forwarded
-top_online_commit_mid_burst     A commit over the rows of a 16-beat and a 256-beat
-                                write and read with the first fragments granted:
-                                those are forwarded and the rest refused, one B
-                                with DECERR, OKAY then DECERR R beats with
-                                ``rlast`` on the last only
-top_online_share_slow_reads     As the share cases, with no controller queue limit,
-                                R and B after 550 to 650 cycles, one ID a feeder
-                                and bursts of 16 and 256 beats, so mission heads
-                                wait at their ID limit while R and W have idle
-                                cycles. The BIST loops a read-only element, which
-                                its 128 read trackers keep supplied at this latency
-top_online_share_slow_writes    The same with a write-only element and mission
-                                reads only, because 64 open BIST writes at this
-                                latency cannot take 1/8 of a busy W channel
-top_online_share_pushback_1     Both ports writing INCR bursts of 1 to 256 beats
-                                at random port weights, the controller holding
-                                AWREADY, WREADY and BVALID low in 20% of cycles
-                                each. Window 0 over 64 rows, March C- over 32 rows
-                                walked bank group fastest, SHARE 32. Every
-                                4,096-cycle window from START, the first included,
-                                lies from 11.5% to 13.5%
-top_online_share_pushback_2     The same with another seed
-top_online_share_w_gaps         As the pushback cases with a controller that
-                                accepts every cycle and both initiators holding
-                                WVALID low for 200 to 400 cycles at a time. Only
-                                the lower bound of 11.5% is judged. The BIST must
-                                also take at least 10% of the cycles of every
-                                stretch of 100 cycles or more with no mission data
-                                beat and no mission W beat owed to the controller
-top_online_diag_full_rate       MODE diagnostic, SHARE 255, no mission traffic,
-                                streaming controller. A write-only and then a
-                                read-only element over 4,096 steps (two rows of
-                                every bank and column) each loop until ABORT. The
-                                rate is the number of accepted AW (or AR) of the
-                                BIST in the 4,096 cycles that start 256 cycles
-                                after its first accepted request, and must be at
-                                least 0.9. The window holds one fence of the
-                                write loop. Every address of the range must hold
-                                the written data, and the read loop must end with
-                                no fail and READ_COUNT equal to the BIST reads
-                                returned
-==============================  ==================================================
+================================  ==================================================
+Test                              Stimulus and checks
+================================  ==================================================
+top_online_share_*                MODE online, window 0 over rows 0 to 255 of rank
+                                  0, March C- looping over 16 rows of every bank
+                                  walked bank group fastest, SHARE 32, both ports
+                                  saturated outside the window by INCR bursts of 1,
+                                  4, 16 or 256 beats (reads, writes, or both). After
+                                  a settling window of 4,096 cycles, the BIST share
+                                  of every 4,096-cycle window over three windows lies
+                                  from 11.5% to 13.5%. ``_stalls`` stalls AR, AW, W,
+                                  R and B 20% each, ``_ar_r_stalls`` AR and R
+top_online_share_column_walk      As above with March C- walked column fastest. The
+                                  figure is printed and not judged
+top_online_wait_online            Both ports flooded at weights (1,1), (4,4), (1,4)
+                                  and (4,1), bursts of up to 64 beats, AR and AW
+                                  stalled 40%, beside an online March C- run
+top_online_wait_diagnostic        The same beside a diagnostic run of one element
+top_online_wait_share_top         The online case at SHARE 255
+top_online_firewall_random        Random windows in ranks 0 and 1, 14 commits, some
+                                  while a set drains or is pending, some changing
+                                  the BIST window, random INCR, FIXED and WRAP
+                                  traffic from six workers, a March C- run in window
+                                  0 restarted after a window change or an ABORT. The
+                                  firewall scoreboard, VIOL_COUNT equal to the
+                                  refused fragments, VIOL_ADDR one that can have
+                                  been refused first, IRQ VIOLATION
+top_online_commit_map_check       A row select at AXI bit 11 written with no window
+                                  active, then a commit of a valid window: PSLVERR,
+                                  IRQ MAP_ERROR, no window active or pending, a
+                                  burst from row 100 into row 101 forwarded
+top_online_commit_mid_burst       A commit over the rows of a 16-beat and a 256-beat
+                                  write and read with the first fragments granted:
+                                  those are forwarded and the rest refused, one B
+                                  with DECERR, OKAY then DECERR R beats with
+                                  ``rlast`` on the last only
+top_online_share_slow_reads       As the share cases, with no controller queue limit,
+                                  R and B after 550 to 650 cycles, one ID a feeder
+                                  and bursts of 16 and 256 beats, so mission heads
+                                  wait at their ID limit while R and W have idle
+                                  cycles. The BIST loops a read-only element, which
+                                  its 128 read trackers keep supplied at this latency
+top_online_share_slow_writes      The same with a write-only element and mission
+                                  reads only, because 64 open BIST writes at this
+                                  latency cannot take 1/8 of a busy W channel
+top_online_share_pushback_1       Both ports writing INCR bursts of 1 to 256 beats
+                                  at random port weights, the controller holding
+                                  AWREADY, WREADY and BVALID low in 20% of cycles
+                                  each. Window 0 over 64 rows, March C- over 32 rows
+                                  walked bank group fastest, SHARE 32. Every
+                                  4,096-cycle window from START, the first included,
+                                  lies from 11.5% to 13.5%
+top_online_share_pushback_2       The same with another seed
+top_online_share_w_gaps           As the pushback cases with a controller that
+                                  accepts every cycle and both initiators holding
+                                  WVALID low for 200 to 400 cycles at a time. Only
+                                  the lower bound of 11.5% is judged. The BIST must
+                                  also take at least 10% of the cycles of every
+                                  stretch of 100 cycles or more with no mission data
+                                  beat and no mission W beat owed to the controller
+top_online_share_slow_w           Both ports reading and writing INCR bursts of one
+                                  beat (25%), two beats (25%), 3 to 16 beats (45%)
+                                  and 17 to 256 beats (5%), 16 IDs and 16 bursts
+                                  open per port and channel, at weights (4,4). The
+                                  controller takes at most 32 reads and 32 writes,
+                                  returns R after 20 to 60 cycles and B after 10 to
+                                  30, and raises WREADY in 30% of cycles at random.
+                                  Window 0 over 64 rows, March C- looping over 32
+                                  rows, every bank and columns 0 to 3, walked bank
+                                  group fastest, SHARE 32. Every 4,096-cycle window
+                                  of 22,000 cycles from START, the first included,
+                                  lies from 11.5% to 13.5%, and every mission wait
+                                  holds its bound. The share of each channel and the
+                                  longest waits are printed
+top_online_share_slow_w_weights   The same at weights (1,3)
+top_online_share_slow_r           As top_online_share_slow_w with a read-only
+                                  element of one r0 looped over the same range, and
+                                  a controller that presents due R beats in 30% of
+                                  cycles at random and keeps WREADY high
+top_online_share_slow_ar          The same with ARREADY high in 30% of cycles and R
+                                  beats presented as soon as due
+top_online_diag_full_rate         MODE diagnostic, SHARE 255, no mission traffic,
+                                  streaming controller. A write-only and then a
+                                  read-only element over 4,096 steps (two rows of
+                                  every bank and column) each loop until ABORT. The
+                                  rate is the number of accepted AW (or AR) of the
+                                  BIST in the 4,096 cycles that start 256 cycles
+                                  after its first accepted request, and must be at
+                                  least 0.9. The window holds one fence of the
+                                  write loop. Every address of the range must hold
+                                  the written data, and the read loop must end with
+                                  no fail and READ_COUNT equal to the BIST reads
+                                  returned
+================================  ==================================================
 
 The window tests of ``dv/lists/top-window.tests`` (module ``test_top_window``)
 that check the release of held windows are listed in the table below.
@@ -546,9 +567,10 @@ The following are not checked by these tests.
   and answers of the local responder not taken by the initiator (the masters
   take every answer at once, so none is held).
 - The first 4,096 cycles after START in the share tests other than
-  top_online_share_pushback_1, top_online_share_pushback_2 and
-  top_online_share_w_gaps, which are printed but not judged. Those three
-  judge every window from START.
+  top_online_share_pushback_1, top_online_share_pushback_2,
+  top_online_share_w_gaps and the four top_online_share_slow_w, _w_weights,
+  _r and _ar cases, which are printed but not judged. Those seven judge every
+  window from START.
 - Wait states of failure map reads under a log write.
 - Exclusive accesses (``awlock`` and ``arlock`` set).
 - The cycle of a held window's release, which the ports show only within

@@ -290,8 +290,9 @@ BIST_ROWS       = 256
 BIST_RANGE_ROWS = 16
 
 
-async def bist_window(online, rows=BIST_ROWS, program=None, share=SHARE_EIGHTH, fast=FAST_BG):
-    """Window 0 over rank 0 rows 0 to rows - 1, range 0 over 16 rows of every bank inside it, program and SHARE.
+async def bist_window(online, rows=BIST_ROWS, program=None, share=SHARE_EIGHTH, fast=FAST_BG,
+                      range_rows=BIST_RANGE_ROWS):
+    """Window 0 over rank 0 rows 0 to rows - 1, range 0 over range_rows rows of every bank, program and SHARE.
 
     The default program is March C- looping, walked bank group fastest so that 16 row keys are in flight and
     the BIST always has a request ready.
@@ -299,7 +300,7 @@ async def bist_window(online, rows=BIST_ROWS, program=None, share=SHARE_EIGHTH, 
     await online.window(0, 1, 0, 0, rows - 1)
     await online.commit()
     await online.wait_active()
-    await online.bist_range(0, BIST_RANGE_ROWS - 1)
+    await online.bist_range(0, range_rows - 1)
     if program is None:
         program = [loop(6, 1000)] + march_c_minus(fast=fast) + [end()]
     await online.program(program)
@@ -310,31 +311,37 @@ async def bist_window(online, rows=BIST_ROWS, program=None, share=SHARE_EIGHTH, 
 # Sharing target
 # -----------------------------------------------------------------------------
 async def share_case(dut, name, kinds, lengths, stalls=(), seed=1, fast=FAST_BG, target=True,
-                     queue=CONTROLLER_QUEUE, latency=((8, 40), (4, 30)), ids=None, program=None):
+                     queue=CONTROLLER_QUEUE, latency=((8, 40), (4, 30)), ids=None, program=None,
+                     stall_level=0.2, weights=None, rows=BIST_ROWS, range_rows=BIST_RANGE_ROWS, depth=40,
+                     beats=640, settle=SETTLE, cycles=SETTLE + MEASURED * SHARE_WINDOW):
+    """Both ports saturating beside an online run of the given cycles, judged over every 4,096-cycle window
+    that starts settle cycles or more after START."""
     online = await bring_up(dut, seed)
     env = online.env
     env.ctrl.read_latency, env.ctrl.write_latency = latency
     env.ctrl.interleave = True
     env.ctrl.read_queue_limit = queue
     env.ctrl.write_queue_limit = queue
-    stall_controller(env, stalls)
+    stall_controller(env, stalls, stall_level)
     if queue is None:
         online.watch_ids()
-    await bist_window(online, fast=fast, program=program)
+    await bist_window(online, rows=rows, fast=fast, program=program, range_rows=range_rows)
+    if weights is not None:
+        await online.write(PORT_WEIGHT, weights[0] | (weights[1] << 8))
     await online.write(IRQ_STATUS, 0xFF)
 
     # Both ports saturated before the BIST starts, reads and writes fed apart so neither runs dry
     for number, prefix in enumerate(("tm_axi", "cpu_axi")):
         for index, kind in enumerate(kinds):
             feeder_ids = range(16) if ids is None else ids[(2 * number + index) % len(ids)]
-            Feeder(online, prefix, kinds=(kind,), lengths=lengths, ids=feeder_ids)
+            Feeder(online, prefix, kinds=(kind,), lengths=lengths, ids=feeder_ids, depth=depth, beats=beats)
     await ClockCycles(dut.clk, 200)
     status = await online.start()
     assert status & 0xF == STATE_RUNNING, f"{name}: START in online mode gave STATUS 0x{status:08x}"
     begin = online.cycle
     online.share.begin(begin)
     deepest = 0
-    for _ in range((SETTLE + MEASURED * SHARE_WINDOW + 64) // 64):
+    for _ in range((cycles + 64) // 64):
         await ClockCycles(dut.clk, 64)
         deepest = max([deepest] + [len(queue) for axi_id, queue in env.ctrl._read_by_id.items() if axi_id >> 7]
                       + [len(queue) for axi_id, queue in env.ctrl._write_by_id.items() if axi_id >> 7])
@@ -343,7 +350,7 @@ async def share_case(dut, name, kinds, lengths, stalls=(), seed=1, fast=FAST_BG,
     status = await online.status()
     stopped = await online.stop()
 
-    figures = online.share.windows(begin + SETTLE, last, SHARE_WINDOW)
+    figures = online.share.windows(begin + settle, last, SHARE_WINDOW)
     tiles = [online.share.windows(first, first + SHARE_WINDOW, SHARE_WINDOW)
              for first in range(begin, last - SHARE_WINDOW + 1, SHARE_WINDOW)]
     log.info(f"share {name}: BIST share of consecutive windows from START "
@@ -355,14 +362,22 @@ async def share_case(dut, name, kinds, lengths, stalls=(), seed=1, fast=FAST_BG,
              f"{high_at}, overall {figures['bist']} of {figures['beats']} data beats in {figures['cycles']} cycles, "
              f"longest port wait {waits[0]}, head wait {waits[1]}, most open fragments of one mission ID {deepest}, "
              f"STATUS 0x{status:08x} before ABORT")
-    await online.finish(f"share {name}")
-    assert status & 0xF == STATE_RUNNING, f"{name}: BIST left the run during the measurement, STATUS 0x{status:08x}"
-    assert stopped & 0xF == STATE_ABORTED, f"{name}: ABORT gave STATUS 0x{stopped:08x}"
-    if not target:
-        return
-    assert SHARE_LOW <= low and high <= SHARE_HIGH, (
-        f"{name}: BIST share {100 * low:.2f}% to {100 * high:.2f}% of the data beats, target 11.5% to 13.5%"
-    )
+    log.info(f"share {name}: BIST R beats {figures['read_bist']} of {figures['read_beats']}, BIST W beats "
+             f"{figures['write_bist']} of {figures['write_beats']}, from {settle} cycles after START")
+    problems = []
+    if status & 0xF != STATE_RUNNING:
+        problems.append(f"BIST left the run during the measurement, STATUS 0x{status:08x}")
+    if stopped & 0xF != STATE_ABORTED:
+        problems.append(f"ABORT gave STATUS 0x{stopped:08x}")
+    if target and not (SHARE_LOW <= low and high <= SHARE_HIGH):
+        problems.append(f"BIST share {100 * low:.2f}% to {100 * high:.2f}% of the data beats, target 11.5% to 13.5%")
+
+    # The share is reported even when a checker of the drain fails
+    try:
+        await online.finish(f"share {name}")
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, f"{name}: " + "; ".join(problems)
 
 
 @cocotb.test()
@@ -452,6 +467,68 @@ async def share_slow_return_writes(dut):
     """Mission reads only, because 64 BIST writes open at this latency could not keep up with a busy W channel."""
     await share_case(dut, "no queue limit, slow return, BIST writes", ("read",), SLOW_LENGTHS,
                      queue=None, latency=SLOW_RETURN, ids=SLOW_IDS, program=single_op_program("w0"))
+
+
+# -----------------------------------------------------------------------------
+# Share with one slow controller channel
+# -----------------------------------------------------------------------------
+SLOW_CHANNEL_LEVEL   = 0.7
+SLOW_CHANNEL_CYCLES  = 22000
+SLOW_CHANNEL_ROWS    = 64
+SLOW_CHANNEL_RANGE   = 32
+SLOW_CHANNEL_DEPTH   = 16
+SLOW_CHANNEL_LATENCY = ((20, 60), (10, 30))
+
+
+def mission_mix(rng):
+    """One beat 25%, two beats 25%, 3 to 16 beats 45% and 17 to 256 beats 5% of the bursts."""
+    pick = rng.random()
+    if pick < 0.25:
+        return 1
+    if pick < 0.5:
+        return 2
+    if pick < 0.95:
+        return rng.randint(3, 16)
+    return rng.randint(17, 256)
+
+
+def march_loop():
+    """March C- looped 60,000 times, walked bank group fastest, starting with its write-only element."""
+    return [loop(6, 60000)] + march_c_minus(fast=FAST_BG) + [end()]
+
+
+async def slow_channel_case(dut, name, channel, weights, program):
+    """One controller channel moving in 30% of cycles, both ports reading and writing, every window from START.
+
+    The controller takes 32 reads and 32 writes at most, returns R after 20 to 60 cycles and B after 10 to
+    30, and keeps every other channel ready. Each feeder keeps 16 bursts open, which the beat limit never cuts.
+    """
+    await share_case(dut, name, ("read", "write"), mission_mix, stalls=(channel,), stall_level=SLOW_CHANNEL_LEVEL,
+                     latency=SLOW_CHANNEL_LATENCY, program=program, weights=weights, rows=SLOW_CHANNEL_ROWS,
+                     range_rows=SLOW_CHANNEL_RANGE, depth=SLOW_CHANNEL_DEPTH, beats=SLOW_CHANNEL_DEPTH * 256,
+                     settle=0, cycles=SLOW_CHANNEL_CYCLES)
+
+
+@cocotb.test()
+async def share_slow_w(dut):
+    await slow_channel_case(dut, "WREADY in 30% of cycles, weights (4,4)", "w", (4, 4), march_loop())
+
+
+@cocotb.test()
+async def share_slow_w_weights(dut):
+    await slow_channel_case(dut, "WREADY in 30% of cycles, weights (1,3)", "w", (1, 3), march_loop())
+
+
+@cocotb.test()
+async def share_slow_r(dut):
+    await slow_channel_case(dut, "RVALID in 30% of cycles, BIST reads, weights (4,4)", "r", (4, 4),
+                            single_op_program("r0"))
+
+
+@cocotb.test()
+async def share_slow_ar(dut):
+    await slow_channel_case(dut, "ARREADY in 30% of cycles, BIST reads, weights (4,4)", "ar", (4, 4),
+                            single_op_program("r0"))
 
 
 # -----------------------------------------------------------------------------
