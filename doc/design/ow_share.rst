@@ -604,7 +604,8 @@ Parameter                Value  Meaning
                                 at most 63 fragments of one ID outstanding
                                 a port and channel
 ``DISPOSE_DEPTH``        4      granted AWs of a port whose W is not taken
-``BIST_W_DEPTH``         4      BIST write beats waiting for the W channel
+``BIST_W_DEPTH``         16     BIST write beats waiting for the W channel, one
+                                for each write-order slot
 ``BALANCE_W``            10     signed W beat balance of a port
 ``FRAGMENT_BEATS``       2      beats of a full mission fragment
 ``WINDOWS``              4      active windows and held slots

@@ -13,7 +13,9 @@ package ow_share_pkg;
   localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned LOCAL_SLOT_W = $clog2(LOCAL_RESP_DEPTH);
   localparam int unsigned DISPOSE_DEPTH = 4;
-  localparam int unsigned BIST_W_DEPTH = 4;
+  // One BIST beat for every write-order slot, so BIST writes can hold the
+  // whole queue when the controller's W channel is the slow one
+  localparam int unsigned BIST_W_DEPTH = WORDER_DEPTH;
   localparam int unsigned CREDIT_W = 3;
   localparam int unsigned WORDER_COUNT_W = $clog2(WORDER_DEPTH + 1);
   localparam int unsigned DISPOSE_COUNT_W = $clog2(DISPOSE_DEPTH + 1);
