@@ -97,10 +97,9 @@ port always has a request at its head.
 
 The Owerri-MBIST interface specification (section 10.3) counts only cycles
 in which the controller's ready is high and, for AW, the write-order queue has
-room. The queue cannot be seen at the ports, so it is estimated as the number
-of mission bursts accepted on ``ddr_axi_aw`` whose last W beat has not yet
-been accepted. Two waits are measured on each port and channel, and both are
-held to 12 cycles.
+room. The queue cannot be seen at the ports, so its fill count is read from
+the block, the one signal inside ow_top that the monitor reads. Two waits are
+measured on each port and channel, and both are held to 12 cycles.
 
 - The port wait counts cycles in which the request is valid and not ready at
   the mission port. For AW a cycle counts only when every earlier burst of

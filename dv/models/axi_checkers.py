@@ -731,23 +731,24 @@ class WaitMonitor:
     port and channel not yet on the controller port until it appears there.
     Either counts a cycle only while the controller's ready on that channel
     is high and, for AW, a W beat of the fragment has been taken by the port
-    and fewer than 16 granted mission fragments still owe W beats to the
-    controller. The last term is an outside estimate of the write-order
-    queue, which is filled from the grant while the estimate is filled from
-    the controller's AW handshake, so the estimate never exceeds the queue
-    and a cycle the queue leaves out may still be counted. The head wait
-    also leaves out cycles in which 63 fragments of the head's ID and
-    channel have reached the controller without their answer, a count that
-    never exceeds the port's own. Attach it before the mission port
-    checkers, so it sees the W beats taken before this cycle.
+    and the write-order queue has room. The queue holds BIST and mission
+    fragments from their grant until their last W beat leaves it, and
+    neither end can be seen at the ports, so its fill count is read from the
+    block (order_count). The head wait also leaves out cycles in which 63
+    fragments of the head's ID and channel have reached the controller
+    without their answer, a count that never exceeds the port's own. Attach
+    it before the mission port checkers, so it sees the W beats taken before
+    this cycle.
     """
 
-    def __init__(self, sampler, port_checkers, forward=None, ddr_prefix="ddr_axi", bound=WAIT_BOUND):
+    def __init__(self, sampler, port_checkers, forward=None, ddr_prefix="ddr_axi", bound=WAIT_BOUND,
+                 order_count=None):
         self.sampler = sampler
         self.checkers = port_checkers
         self.forward = forward
         self.ddr = sampler.port(ddr_prefix)
         self.bound = bound
+        self.order_count = order_count
         keys = [(c.name, kind) for c in port_checkers for kind in ("ar", "aw")]
         self.count = dict.fromkeys(keys, 0)
         self.longest = dict.fromkeys(keys, 0)
@@ -755,7 +756,6 @@ class WaitMonitor:
         self.head_count = dict.fromkeys(keys, 0)
         self.head_longest = dict.fromkeys(keys, 0)
         self.ahead = dict.fromkeys(keys)
-        self.aw_sources = deque()
 
     def reset(self):
         for key in self.count:
@@ -763,7 +763,6 @@ class WaitMonitor:
             self.ahead[key] = None
             self.head[key] = None
             self.head_count[key] = 0
-        self.aw_sources.clear()
 
     def clear_longest(self):
         for key in self.longest:
@@ -775,7 +774,7 @@ class WaitMonitor:
             self.reset()
             return
         ddr = self.ddr
-        owing = sum(1 for source in self.aw_sources if source != SOURCE_BIST)
+        owing = sample(self.order_count)
         for checker in self.checkers:
             port = checker.port
             for kind in ("ar", "aw"):
@@ -804,12 +803,6 @@ class WaitMonitor:
 
         if self.forward is not None:
             self._head_wait(sampler, owing)
-
-        # Write-order queue estimate
-        if ddr.fire["aw"]:
-            self.aw_sources.append(split_downstream_id(sample(ddr.bus["awid"]))[0])
-        if ddr.fire["w"] and sample(ddr.bus["wlast"]) == 1 and self.aw_sources:
-            self.aw_sources.popleft()
 
     def _fragments_ahead(self, port, kind):
         """Fragments that earlier bursts of several fragments still have to send, less one."""
@@ -1010,7 +1003,8 @@ class MissionBench:
         self.sampler = Sampler(dut, dut.clk, dut.rst_n)
         self.ports = {prefix: MissionPortChecker(self.sampler, prefix) for prefix in prefixes}
         self.forward = ForwardChecker(self.sampler, list(self.ports.values()))
-        self.wait = WaitMonitor(self.sampler, list(self.ports.values()), self.forward)
+        self.wait = WaitMonitor(self.sampler, list(self.ports.values()), self.forward,
+                                order_count=dut.u_share.u_worder.order_count)
         self.sampler.attach(self.wait)
         for checker in self.ports.values():
             self.sampler.attach(checker)
