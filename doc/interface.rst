@@ -858,18 +858,20 @@ the address handshake of its burst at the port, or in the cycle after the
 grant of the previous fragment of that port and channel, whichever is later.
 A write fragment takes part in AW arbitration from the cycle after the first
 W beat of the fragment is taken at the port, if that is later. From then it
-is granted within 12 cycles,
-counting only cycles in which the controller's ready is high on that channel
-and, for AW, the write-order queue of 16 fragments has room. Cycles in which
-the local responder of the port and channel holds four answers not yet taken
-by the initiator, or in which the fragment's ID already has 63 fragments
-outstanding on that channel of the port, are not counted either. A fragment
-answered locally with an error counts as granted when the local responder
-accepts it. The bound holds in every mode, with the BIST at any share and
+is granted within 12 counted cycles. For a fragment that the firewall or the
+mode forwards, a cycle counts when the controller's ready is high on that
+channel and, for AW, the write-order queue of 16 fragments has room. For a
+fragment that is refused, a cycle counts when the local responder of the
+port and channel holds fewer than four answers not yet taken by the
+initiator, whatever the controller does. A cycle in which the fragment's ID
+already has 63 fragments outstanding on that channel of the port never
+counts. A fragment answered locally with an error counts as granted when
+the local responder accepts it. The bound holds in every mode, with the BIST at any share and
 any bucket level.
 
-A BIST request with its tokens and room (section 10.6) goes ahead of the
-mission ports unless a mission fragment blocks it. A fragment blocks the
+A BIST request with its tokens (section 10.6), room in the controller stage
+and, for AW, room in the write-order queue goes ahead of the mission ports
+unless a mission fragment blocks it. A fragment blocks the
 BIST on its channel while the counted cycles of its wait before the present
 cycle, plus the grants ahead of it, are 9 or more. The grants ahead are zero
 when the fragment's port goes first. Otherwise they are the grants that the
