@@ -22,7 +22,12 @@ release, before its RTL, and from the window model with two windows. Cases
 43 to 46 come from a review of the window release at a PAUSE and of the idle
 refill rule of the BIST share. Case 47 comes from a code review of the idle
 refill rule in the RTL. Case 48 was listed as a known weakness of that rule,
-with no test reaching it, before its fix.
+with no test reaching it, before its fix. Case 49 was found by a measurement
+of the share beside a slow controller channel. Cases 50 and 51 come from a
+review of the changed arbitration plan, made while its first RTL was being
+proved and before any of it landed, case 52
+from the first run of that case's tests on the changed arbiter, and case 53
+from the unit test of the hold-back rule.
 
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 No.   Failing case                                                Severity     Fix                                                         Covered by
@@ -30,9 +35,9 @@ No.   Failing case                                                Severity     F
 1     up(r0,w1) then down(r1,w0) with AWREADY low while reads     high         The fence waits for every context to be free, the write     top_element_fence, issue_fence_range,
       return. The fence counted issued ops only, so the first                  data pipeline and fork to be empty and both trackers to be  issue_fence_one, model ow_order and
       down step read an address before its w1 was issued.                      empty.                                                      ow_issue_pipe
-2     Share 32/256, both ports saturating, bucket full. The BIST  high         While a mission request waits on a channel the BIST is      share_grant_wait_bound,
-      took ten grants in a row and a waiting request was granted               never granted twice in a row on it.                         share_win_bucket_wait_bound,
-      in cycle 14 or 15.                                                                                                                   top_online_wait_online,
+2     Share 32/256, both ports saturating, bucket full. The BIST  high         A waiting head blocks the BIST once its counted wait plus   share_grant_wait_bound, share_grant_hold_back,
+      took ten grants in a row and a waiting request was granted               the grants ahead of it reaches 9, so it is granted by its   share_win_bucket_wait_bound,
+      in cycle 14 or 15.                                                       tenth counted cycle.                                        top_online_wait_online,
                                                                                                                                            top_online_wait_share_top, proof wait_arb
 3     w0 then a looped up(r0,w1), up(r1,w0) with data keyed by    high         Data depends on the seed, the address, the background and   top_march_clean_backgrounds,
       element and iteration. Every read of a good memory failed.               the invert bit only.                                        top_march_clean_loops
@@ -127,8 +132,8 @@ No.   Failing case                                                Severity     F
 35    ABORT with a BIST request presented and no token left it    low          An op picked by the issue unit counts as issued, and ABORT  top_window_abort_w_owed
       unclear whether the op was issued.                                       waits for its token.
 36    A waiting fragment can see nine other grants, not eight,    low          The firewall decides mission fragments at the grant with    share_win_bucket_wait_bound,
-      leaving one cycle of margin in the wait bound.                           no hold-off cycle, so the wait is at most 11 counted        top_online_wait_share_top
-                                                                               cycles.
+      leaving one cycle of margin in the wait bound.                           no hold-off cycle, so a blocked BIST grant always lets a    top_online_wait_share_top
+                                                                               mission grant through.
 37    A head at its ID limit held back the idle refill. An        medium       Such a head holds back the refill only while its port's     share_win_share_untaken_responses,
       initiator that holds BREADY low keeps its ID at the                      response output on that channel holds no response that      share_win_share_unlimited_queue,
       limit, so the BIST earned tokens from BIST beats alone and               the initiator has not taken.                                top_online_share_slow_reads,
@@ -139,10 +144,10 @@ No.   Failing case                                                Severity     F
 39    A response to a BIST ID waiting in the stage counted as an  medium       A BIST ID is outstanding at the controller from its grant,  share_stage_stray_before_grant
       answer, freeing an ID whose request was later granted.                   so such a response is stray. The fatal error also stops
                                                                                every BIST grant, so staged requests never follow it.
-40    "Waits" meant both taking part in arbitration and holding   medium       The alternation rule counts heads that take part in         share_grant_wait_bound,
-      back the refill, so a head at its ID limit could block                   arbitration. The refill rule has its own term, and any      share_win_share_untaken_responses
-      BIST grants on its channel.                                              other own-port condition keeps a head from holding it
-                                                                               back.
+40    "Waits" meant both taking part in arbitration and holding   medium       A head at its ID limit or behind a full local responder     share_grant_wait_bound, share_grant_hold_back,
+      back the refill, so a head at its ID limit could block                   does not block the BIST. The refill rule has its own term,  share_win_share_untaken_responses
+      BIST grants on its channel.                                              and any other own-port condition keeps a head from holding
+                                                                               it back.
 41    A push into the BIST stage in the soft-reset pulse cycle    medium       The stage's ready is low in the pulse cycle and while the   share_win_stage_soft_reset_full
       survived with an ID that ow_issue had forgotten.                         soft reset is busy, and its clear has priority.
 42    Stored window hits of staged requests went stale on the     high         The hits are remapped on the activation edge: the hit of a  share_win_stage_commit_remap, model ow_window
@@ -177,6 +182,26 @@ No.   Failing case                                                Severity     F
       its initiator held back, still held back the refill. That                controller holds no W beat. A flop keeps the port's WVALID
       initiator kept idle tokens from the BIST until it sent W.                off a second path into the refill select. The checker
                                                                                derives the term from its own W beat counts.
+49    Both ports saturating, SHARE 32, the controller ready on W  high         The BIST goes first unless a waiting head blocks it (case   top_online_share_slow_w,
+      in 30% of cycles, a write-only element. One BIST grant per               2). Mission grants are interleaved by a balance, so equal   top_online_share_slow_w_weights,
+      mission grant held the BIST to a third of the W beats,                   weights leave a head one grant of the other port ahead.     top_online_share_slow_r,
+      7.3% to 9.7% of all beats.                                                                                                           top_online_share_slow_ar,
+                                                                                                                                           share_grant_hold_back, proof wait_arb
+50    With the BIST blocked only near the bound, a PORT_WEIGHT    high         The arbiter uses a copy of the weights. A change reloads    share_grant_hold_back, proof wait_arb (weights
+      write that lengthens the other port's turn while a head                  the copy and sets the balance to 1 or 0 on its side of      free in every cycle)
+      waits let it be granted in its 15th counted cycle.                       zero, so a write never adds a grant ahead of a waiting
+                                                                               head.
+51    Which port held the turn after a refused grant, a full      medium       The balance and its update are specified, and a grant to    share_grant_hold_back, proof wait_arb
+      stage or a turn's end was not specified, and two readings                the port that does not go first leaves the balance alone.
+      let a head wait 13 or 14 counted cycles.
+52    With the arbiter mended, a write-only element beside a      high         The BIST write data queue is as deep as the write-order     top_online_share_slow_w,
+      slow W channel still took a third of the W beats. The BIST               queue.                                                      top_online_share_slow_w_weights
+      write data queue held four beats, so BIST writes held at
+      most four of the sixteen write-order slots.
+53    The counted cycles of a refused fragment named the          low          A refused fragment counts every cycle in which its local    share_grant_hold_back, proof wait_arb
+      controller's ready, which does not affect a local answer,                responder has room, whatever the controller does.
+      while the unit counted every cycle with local responder
+      room.
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 
 2 Training block findings
