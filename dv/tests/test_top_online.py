@@ -520,6 +520,19 @@ async def share_slow_w_weights(dut):
 
 
 @cocotb.test()
+async def share_slow_w_uneven(dut):
+    """The most uneven weights, whose light port waits through four grants of the other."""
+    await slow_channel_case(dut, "WREADY in 30% of cycles, weights (1,4)", "w", (1, 4), march_loop())
+
+
+@cocotb.test()
+async def share_slow_r_uneven(dut):
+    """The most uneven weights the other way round, with the read side slow."""
+    await slow_channel_case(dut, "RVALID in 30% of cycles, BIST reads, weights (4,1)", "r", (4, 1),
+                            single_op_program("r0"))
+
+
+@cocotb.test()
 async def share_slow_r(dut):
     await slow_channel_case(dut, "RVALID in 30% of cycles, BIST reads, weights (4,4)", "r", (4, 4),
                             single_op_program("r0"))

@@ -63,20 +63,44 @@ module ow_share_worder
       .count    (order_count)
   );
 
-  ow_fifo #(
-      .WIDTH($bits(bist_w_t)),
-      .DEPTH(BIST_W_DEPTH)
-  ) u_bist_data (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bist_push),
-      .in_ready (bist_room),
-      .in_data  (bist_beat),
-      .out_valid(bist_valid),
-      .out_ready(bist_pop),
-      .out_data (bist_head),
-      .count    (bist_count)
-  );
+  // The BIST beats sit in lanes of equal width, each a queue of its own
+  // under one push and one pop, which keeps every lane's storage under the
+  // largest memory that synthesis maps to flops (4,096 bits).
+  localparam int unsigned BIST_LANES = 3;
+  localparam int unsigned LANE_W = $bits(bist_w_t) / BIST_LANES;
+
+  logic [BIST_LANES-1:0]                     lane_room;
+  logic [BIST_LANES-1:0]                     lane_valid;
+  logic [BIST_LANES-1:0][BIST_W_COUNT_W-1:0] lane_count;
+  logic [BIST_LANES-1:0][        LANE_W-1:0] lane_in;
+  logic [BIST_LANES-1:0][        LANE_W-1:0] lane_out;
+
+  assign lane_in = bist_beat;
+
+  for (genvar lane = 0; lane < BIST_LANES; lane++) begin : g_bist_lane
+    ow_fifo #(
+        .WIDTH(LANE_W),
+        .DEPTH(BIST_W_DEPTH)
+    ) u_bist_data (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (bist_push),
+        .in_ready (lane_room[lane]),
+        .in_data  (lane_in[lane]),
+        .out_valid(lane_valid[lane]),
+        .out_ready(bist_pop),
+        .out_data (lane_out[lane]),
+        .count    (lane_count[lane])
+    );
+  end
+
+  logic [BIST_LANES-1:1][BIST_W_COUNT_W-1:0] unused_lane_count;
+
+  assign bist_room         = &lane_room;
+  assign bist_valid        = &lane_valid;
+  assign bist_head         = lane_out;
+  assign bist_count        = lane_count[0];
+  assign unused_lane_count = lane_count[BIST_LANES-1:1];
 
   // ==========================================================================
   // Beat select
