@@ -400,12 +400,14 @@ top_online_share_slow_w           Both ports reading and writing INCR bursts of 
                                   holds its bound. The share of each channel and the
                                   longest waits are printed
 top_online_share_slow_w_weights   The same at weights (1,3)
+top_online_share_slow_w_uneven    The same at weights (1,4)
 top_online_share_slow_r           As top_online_share_slow_w with a read-only
                                   element of one r0 looped over the same range, and
                                   a controller that presents due R beats in 30% of
                                   cycles at random and keeps WREADY high
-top_online_share_slow_ar          The same with ARREADY high in 30% of cycles and R
-                                  beats presented as soon as due
+top_online_share_slow_r_uneven    The same at weights (4,1)
+top_online_share_slow_ar          As top_online_share_slow_r with ARREADY high in
+                                  30% of cycles and R beats presented as soon as due
 top_online_diag_full_rate         MODE diagnostic, SHARE 255, no mission traffic,
                                   streaming controller. A write-only and then a
                                   read-only element over 4,096 steps (two rows of
@@ -535,7 +537,7 @@ Measurement                             Figure                  Target
 ======================================  ======================  ==============
 Diagnostic write-only loop rate         0.987 bursts a cycle    at least 0.9
 Diagnostic read-only loop rate          0.998 bursts a cycle    at least 0.9
-BIST share, slow return, BIST reads     12.14% to 12.75%        11.5% to 13.5%
+BIST share, slow return, BIST reads     12.16% to 12.83%        11.5% to 13.5%
 BIST share, slow return, BIST writes    12.44% to 12.56%        11.5% to 13.5%
 ======================================  ======================  ==============
 
@@ -570,14 +572,14 @@ refused.
 
 The following are not checked by these tests.
 
-- The write-order queue fill, which is estimated from the controller port,
-  and answers of the local responder not taken by the initiator (the masters
-  take every answer at once, so none is held).
+- The write-order queue fill, which the wait monitor reads from the block
+  and does not check, and answers of the local responder not taken by the
+  initiator (the masters take every answer at once, so none is held).
 - The first 4,096 cycles after START in the share tests other than
   top_online_share_pushback_1, top_online_share_pushback_2,
-  top_online_share_w_gaps and the four top_online_share_slow_w, _w_weights,
-  _r and _ar cases, which are printed but not judged. Those seven judge every
-  window from START.
+  top_online_share_w_gaps and the six top_online_share_slow_w, _w_weights,
+  _w_uneven, _r, _r_uneven and _ar cases, which are printed but not judged.
+  Those nine judge every window from START.
 - Wait states of failure map reads under a log write.
 - Exclusive accesses (``awlock`` and ``arlock`` set).
 - The cycle of a held window's release, which the ports show only within

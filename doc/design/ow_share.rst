@@ -816,11 +816,11 @@ specification, section 10.3.
 ============================  ================  =====  ======  =====  ======
 Test                          BIST fraction     TM AR  CPU AR  TM AW  CPU AW
 ============================  ================  =====  ======  =====  ======
-``share_saturated``           12.45% to 12.54%  4      4       1      1
-``share_stalled``             12.44% to 12.60%  4      4       3      3
-``share_unlimited_queue``     12.26% to 12.67%  4      3       2      2
-``share_write_backpressure``  12.45% to 12.54%  none   none    3      2
-``bucket_wait_bound``         not measured      10     10      10     10
+``share_saturated``           12.45% to 12.55%  5      5       1      1
+``share_stalled``             12.45% to 12.56%  5      5       3      3
+``share_unlimited_queue``     12.26% to 12.70%  4      3       2      2
+``share_write_backpressure``  12.46% to 12.54%  none   none    3      2
+``bucket_wait_bound``         not measured      9      9       9      9
 ============================  ================  =====  ======  =====  ======
 
 In the same run ``bist_back_to_back`` gave 0.997 BIST AR grants a cycle and
@@ -842,8 +842,8 @@ queue are left out of the count.
 ========================  =====  ======  =====  ======
 Test                      TM AR  CPU AR  TM AW  CPU AW
 ========================  =====  ======  =====  ======
-``grant_wait_bound``      8      8       8      7
-``delayed_write_data``    none   2       3      2
+``grant_wait_bound``      9      9       6      6
+``delayed_write_data``    none   2       1      2
 ========================  =====  ======  =====  ======
 
 The traffic manager sends no reads in ``delayed_write_data``.
@@ -854,9 +854,9 @@ wait and route proofs pass on the present RTL. The wait bound with windows
 and online BIST grants passes to its depth of 22 cycles (``make
 formal-online``).
 
-``make synth`` of the whole ow_top gave a worst setup slack of 865 ps at the
-slow corner before placement, on a path from the address map register to the
-W beat balance of the traffic manager port. ``make pnr UNIT=ow_share``
+``make synth`` of the whole ow_top gave a worst setup slack of 836 ps at the
+slow corner before placement, on a path from the address map register to a
+drain count of the window unit. ``make pnr UNIT=ow_share``
 synthesizes the unit alone, both BIST request stages included, and lays it
 out at 320 MHz.
 Its slacks after routing are listed in Owerri-MBIST, section 1.3. The BIST
