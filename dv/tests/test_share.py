@@ -3,6 +3,7 @@
 # =============================================================================
 
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -845,6 +846,435 @@ class Env:
 
 
 # -----------------------------------------------------------------------------
+# Hold-back reference model
+# -----------------------------------------------------------------------------
+CHANNELS = ("ar", "aw")
+HOLD_LIMIT = 11
+TOKEN = 256
+ID_LIMIT = 63
+LOCAL_ANSWERS = 4
+BIST_STAGE_SLOTS = 2
+CONTROLLER_SLOTS = 2
+BIST_WRITE_BEATS = 4
+MODE_NAMES = {MODE_OFFLINE: "offline", MODE_ONLINE: "online", MODE_DIAG: "diagnostic"}
+
+
+def either(first, second):
+    """Either of two conditions, None standing for one that cannot be seen."""
+    if first or second:
+        return True
+    if first is None or second is None:
+        return None
+    return False
+
+
+class HoldBackChannel:
+    def __init__(self):
+        self.queue = [deque(), deque()]
+        self.last_grant = [None, None]
+        self.counted = [0, 0]
+        self.owner = None
+        self.taken = 0
+        self.bist_stage = 0
+        self.granted = deque()
+        self.stage_used = 0
+        self.port_busy = False
+        self.last_take = None
+        self.local_grants = [0, 0]
+        self.local_last = [0, 0]
+        self.answers = [0, 0]
+        self.bursts = [{}, {}]
+        self.outstanding = [{}, {}]
+        self.run = 0
+
+
+class HoldBack:
+    """Reference arbiter for the BIST hold-back rule, fed from the unit's ports."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.active = False
+        self.figures = {}
+
+    def start(self, mode, weights):
+        self.mode = mode
+        self.weights = weights
+        self.channels = {channel: HoldBackChannel() for channel in CHANNELS}
+        self.write_beats = [[], []]
+        self.write_base = [0, 0]
+        self.write_order = deque()
+        self.previous = None
+        self.active = True
+        self.figures.setdefault(mode, {
+            "run": {channel: 0 for channel in CHANNELS},
+            "wait": {(channel, port): 0 for channel in CHANNELS for port in range(2)},
+            "bist_grants": 0, "grants_past_head": 0, "refusals_judged": 0, "held_back": 0,
+            "probe_decided": 0, "worder_full": 0,
+        })
+
+    def stop(self):
+        self.active = False
+
+    # Port and probe values of the cycle that just ended
+    def capture(self):
+        dut = self.dut
+        now = {"cycle": self.env.cycle, "worder_room": value(dut.probe_worder_room),
+               "level": value(dut.probe_bucket_level),
+               "w_taken": value(dut.ddr_axi_wvalid) and value(dut.ddr_axi_wready)}
+        for channel in CHANNELS:
+            now[channel] = {
+                "bist_valid": value(getattr(dut, f"bist_{channel}_valid")),
+                "bist_ready": value(getattr(dut, f"bist_{channel}_ready")),
+                "valid": value(getattr(dut, f"ddr_axi_{channel}valid")),
+                "ready": value(getattr(dut, f"ddr_axi_{channel}ready")),
+                "source": value(getattr(dut, f"ddr_axi_{channel}id")) >> 7,
+                "grant": value(getattr(dut, f"probe_{channel}_grant")),
+                "forward": value(getattr(dut, f"probe_{channel}_forward")),
+                "waiting": value(getattr(dut, f"probe_{channel}_waiting")),
+                "held": value(getattr(dut, f"probe_{channel}_held")),
+            }
+        now["ports"] = []
+        for master in self.env.masters:
+            sig = master.sig
+            port = {"w": value(sig["wvalid"]) and value(sig["wready"])}
+            for channel in CHANNELS:
+                port[channel] = None
+                if value(sig[channel + "valid"]) and value(sig[channel + "ready"]):
+                    port[channel] = {field: value(sig[channel + field]) for field in
+                                     ["id", "addr", "len", "size", "burst", "lock"]}
+            port["r"] = None
+            if value(sig["rvalid"]) and value(sig["rready"]) and value(sig["rlast"]):
+                port["r"] = value(sig["rid"])
+            port["b"] = value(sig["bid"]) if value(sig["bvalid"]) and value(sig["bready"]) \
+                else None
+            now["ports"].append(port)
+        return now
+
+    # A cycle is judged once the next one shows whether the BIST was granted
+    def observe(self):
+        if not self.active:
+            return
+        now = self.capture()
+        if self.previous is not None:
+            self.judge(self.previous, now)
+        self.previous = now
+
+    def judge(self, now, after):
+        answered = {channel: [0, 0] for channel in CHANNELS}
+        for port, signals in enumerate(now["ports"]):
+            for channel, key in (("ar", "r"), ("aw", "b")):
+                bursts = self.channels[channel].bursts[port].get(signals[key])
+                if bursts:
+                    answered[channel][port] = bursts[0]
+        for channel in CHANNELS:
+            state = self.channels[channel]
+            bist, staged = self.bist_grant(state, channel, now, after)
+            heads = [self.head(state, channel, port, now, answered[channel][port])
+                     for port in range(2)]
+            granted = [(now[channel]["grant"] >> port) & 1 for port in range(2)]
+            self.check_rule(state, channel, now, heads, granted, bist, staged)
+            self.take_grants(state, channel, now, heads, granted, bist)
+        self.take_handshakes(now, answered)
+
+    # -------------------------------------------------------------------------
+    # BIST request stage
+    # -------------------------------------------------------------------------
+    # With a request offered in every cycle the two-slot stage refills at once,
+    # so its ready is high exactly in the cycle after a grant.
+    def bist_grant(self, state, channel, now, after):
+        signals = now[channel]
+        cycle = now["cycle"]
+        staged = state.bist_stage
+        if signals["bist_valid"] and signals["bist_ready"] != int(staged < BIST_STAGE_SLOTS):
+            self.env.fail(f"BIST {channel.upper()} ready {signals['bist_ready']} with "
+                          f"{staged} requests in its stage in cycle {cycle}")
+        pushed = signals["bist_valid"] and signals["bist_ready"]
+        if staged == 0:
+            granted = 0
+        elif staged + pushed == BIST_STAGE_SLOTS and after[channel]["bist_valid"]:
+            granted = after[channel]["bist_ready"]
+        else:
+            self.env.fail(f"BIST {channel.upper()} grant of cycle {cycle} cannot be read, "
+                          "no request offered")
+            granted = 0
+        state.bist_stage = staged + pushed - granted
+        return granted, staged
+
+    # -------------------------------------------------------------------------
+    # Mission heads
+    # -------------------------------------------------------------------------
+    def head(self, state, channel, port, now, answered):
+        cycle = now["cycle"]
+        signals = now[channel]
+        fragment = state.queue[port][0] if state.queue[port] else None
+        start = None
+        if fragment is not None:
+            start = fragment["handshake"] + 2
+            if state.last_grant[port] is not None:
+                start = max(start, state.last_grant[port] + 1)
+            if channel == "aw":
+                beats = self.write_beats[port]
+                first = fragment["first_beat"]
+                start = max(start, beats[first] + 1) if first < len(beats) else None
+        present = start is not None and cycle >= start
+        seen = bool(((signals["waiting"] | signals["held"]) >> port) & 1)
+        if present != seen:
+            self.env.fail(f"{channel.upper()} head of {PORTS[port]} in cycle {cycle}: model "
+                          f"{'present' if present else 'absent'}, unit "
+                          f"{'present' if seen else 'absent'}")
+        if not present:
+            return None
+
+        # Outstanding limit and full local responder, open in a boundary cycle
+        others = state.outstanding[port].get(fragment["id"], 0) - 1
+        at_limit = False if others < ID_LIMIT else None
+        full = False
+        if self.mode == MODE_OFFLINE:
+            most = state.local_grants[port] - state.answers[port]
+            least = most - state.local_last[port] - answered
+            full = True if least >= LOCAL_ANSWERS else (False if most < LOCAL_ANSWERS else None)
+        blocked = either(at_limit, full)
+        probe = bool((signals["waiting"] >> port) & 1)
+        if blocked is None:
+            eligible = probe
+            self.figures[self.mode]["probe_decided"] += 1
+        else:
+            eligible = not blocked
+            if eligible != probe:
+                self.env.fail(f"{channel.upper()} head of {PORTS[port]} in cycle {cycle}: model "
+                              f"{'eligible' if eligible else 'held'}, unit "
+                              f"{'eligible' if probe else 'held'}")
+
+        # Grants left in the other port's turn, a range until the first grant
+        if state.owner is None:
+            left = (0, self.weights[1 - port])
+        elif state.owner == port:
+            left = (0, 0)
+        else:
+            left = (self.weights[state.owner] - state.taken,) * 2
+        return {"fragment": fragment, "eligible": eligible, "left": left}
+
+    # -------------------------------------------------------------------------
+    # Rule checks
+    # -------------------------------------------------------------------------
+    def check_rule(self, state, channel, now, heads, granted, bist, staged):
+        cycle = now["cycle"]
+        label = channel.upper()
+        figures = self.figures[self.mode]
+        waiting = [port for port in range(2) if heads[port] and heads[port]["eligible"]]
+        least = {port: state.counted[port] + heads[port]["left"][0] for port in waiting}
+        most = {port: state.counted[port] + heads[port]["left"][1] for port in waiting}
+
+        # Every head passed by a BIST grant is below the limit
+        if bist:
+            figures["bist_grants"] += 1
+            if any(not granted[port] for port in waiting):
+                figures["grants_past_head"] += 1
+            for port in waiting:
+                if not granted[port] and least[port] >= HOLD_LIMIT:
+                    self.env.fail(f"BIST {label} granted in cycle {cycle} past the "
+                                  f"{PORTS[port]} head with {state.counted[port]} counted "
+                                  f"cycles and {heads[port]['left'][0]} grants left")
+
+        # No refusal while the BIST may be granted and no head holds it back
+        owed = sum(beats for source, beats in self.write_order if source == SRC_BIST)
+        if channel == "aw" and not now["worder_room"]:
+            figures["worder_full"] += 1
+        may = staged > 0 and state.stage_used < CONTROLLER_SLOTS
+        if channel == "aw":
+            may = may and now["worder_room"] and owed < BIST_WRITE_BEATS
+        # Below two tokens a BIST read that may go keeps the write out, so AW is
+        # judged only with two.
+        if self.mode != MODE_OFFLINE:
+            may = may and now["level"] >= (TOKEN if channel == "ar" else 2 * TOKEN)
+        if any(most[port] >= HOLD_LIMIT for port in waiting):
+            figures["held_back"] += 1
+        elif may:
+            figures["refusals_judged"] += 1
+            if not bist:
+                below = ", ".join(f"{PORTS[port]} {state.counted[port]} counted and "
+                                  f"{heads[port]['left'][1]} left" for port in waiting)
+                self.env.fail(f"BIST {label} refused in cycle {cycle} with "
+                              f"{state.stage_used} requests in the controller stage, heads: "
+                              f"{below or 'none'}")
+
+        # Runs of BIST grants past a waiting head
+        if any(granted):
+            state.run = 0
+        if bist:
+            past = any(not granted[port] for port in waiting)
+            state.run = state.run + 1 if past else 0
+            figures["run"][channel] = max(figures["run"][channel], state.run)
+
+    # -------------------------------------------------------------------------
+    # Grants, turn and controller stage
+    # -------------------------------------------------------------------------
+    def take_grants(self, state, channel, now, heads, granted, bist):
+        cycle = now["cycle"]
+        label = channel.upper()
+        signals = now[channel]
+        figures = self.figures[self.mode]
+        if granted[0] and granted[1]:
+            self.env.fail(f"{label} granted both ports in cycle {cycle}")
+
+        # Controller port order and timing of the grants before this cycle
+        if signals["valid"] and not state.port_busy:
+            if not state.granted:
+                self.env.fail(f"{label} request at the controller in cycle {cycle} with no "
+                              "grant before it")
+            else:
+                source, grant_cycle = state.granted.popleft()
+                due = grant_cycle + 1
+                if state.last_take is not None:
+                    due = max(due, state.last_take + 1)
+                if signals["source"] != source or cycle != due:
+                    self.env.fail(f"{label} request of source {signals['source']} at the "
+                                  f"controller in cycle {cycle}, expected source {source} in "
+                                  f"cycle {due}")
+        state.port_busy = signals["valid"] and not signals["ready"]
+        if signals["valid"] and signals["ready"]:
+            state.last_take = cycle
+            state.stage_used -= 1
+        if channel == "aw" and now["w_taken"]:
+            if not self.write_order:
+                self.env.fail(f"W beat at the controller in cycle {cycle} with no write granted")
+            else:
+                self.write_order[0][1] -= 1
+                if not self.write_order[0][1]:
+                    self.write_order.popleft()
+
+        # Mission grants, the turn and the counted cycles of the heads left waiting
+        counted = signals["ready"] and (channel == "ar" or now["worder_room"])
+        for port in range(2):
+            head = heads[port]
+            state.local_last[port] = 0
+            if not granted[port]:
+                if head is not None and head["eligible"] and counted:
+                    state.counted[port] += 1
+                    if state.counted[port] == WAIT_BOUND:
+                        self.env.fail(f"{label} head of {PORTS[port]} reached {WAIT_BOUND} "
+                                      f"counted cycles in cycle {cycle}")
+                continue
+            if head is None:
+                self.env.fail(f"{label} grant of {PORTS[port]} in cycle {cycle} with no head")
+                continue
+            key = (channel, port)
+            figures["wait"][key] = max(figures["wait"][key], state.counted[port])
+            state.queue[port].popleft()
+            state.last_grant[port] = cycle
+            state.counted[port] = 0
+            if state.owner == port:
+                state.taken += 1
+            else:
+                state.owner = port
+                state.taken = 1
+            if state.taken == self.weights[port]:
+                state.owner = 1 - port
+                state.taken = 0
+            if (signals["forward"] >> port) & 1:
+                state.granted.append((PORT_SOURCE[port], cycle))
+                state.stage_used += 1
+                if channel == "aw":
+                    self.write_order.append([PORT_SOURCE[port], head["fragment"]["beats"]])
+            else:
+                state.local_grants[port] += 1
+                state.local_last[port] = 1
+        if bist:
+            state.granted.append((SRC_BIST, cycle))
+            state.stage_used += 1
+            if channel == "aw":
+                self.write_order.append([SRC_BIST, 1])
+
+    # -------------------------------------------------------------------------
+    # Port handshakes
+    # -------------------------------------------------------------------------
+    def take_handshakes(self, now, answered):
+        cycle = now["cycle"]
+        for port, signals in enumerate(now["ports"]):
+            if signals["w"]:
+                self.write_beats[port].append(cycle)
+            for channel, key in (("ar", "r"), ("aw", "b")):
+                state = self.channels[channel]
+                ident = signals[key]
+                if answered[channel][port]:
+                    state.bursts[port][ident].popleft()
+                    state.outstanding[port][ident] -= answered[channel][port]
+                    if self.mode == MODE_OFFLINE:
+                        state.answers[port] += answered[channel][port]
+                request = signals[channel]
+                if request is None:
+                    continue
+                pieces = fragments(request)
+                for piece in pieces:
+                    fragment = {"handshake": cycle, "id": request["id"],
+                                "beats": piece["len"] + 1}
+                    if channel == "aw":
+                        fragment["first_beat"] = self.write_base[port] + piece["first"]
+                    state.queue[port].append(fragment)
+                if channel == "aw":
+                    self.write_base[port] += request["len"] + 1
+                state.bursts[port].setdefault(request["id"], deque()).append(len(pieces))
+                state.outstanding[port][request["id"]] = \
+                    state.outstanding[port].get(request["id"], 0) + len(pieces)
+
+    def report(self, label):
+        for mode, figures in sorted(self.figures.items()):
+            name = MODE_NAMES[mode]
+            self.dut._log.info("%s: %s, %d BIST grants, %d of them past a waiting head, %d "
+                               "cycles judged for refusal, %d held back, %d with the write-order "
+                               "queue full, %d head cycles decided by the probe", label, name,
+                               figures["bist_grants"], figures["grants_past_head"],
+                               figures["refusals_judged"], figures["held_back"],
+                               figures["worder_full"], figures["probe_decided"])
+            for channel in CHANNELS:
+                self.dut._log.info("%s: %s, longest run of BIST %s grants past a waiting "
+                                   "head: %d", label, name, channel.upper(),
+                                   figures["run"][channel])
+                for port in range(2):
+                    self.dut._log.info("%s: %s, longest %s wait of %s: %d counted cycles",
+                                       label, name, channel.upper(), PORTS[port],
+                                       figures["wait"][(channel, port)])
+
+
+class HoldBackEnv(Env):
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.model = HoldBack(self)
+
+    def measure_waits(self):
+        super().measure_waits()
+        self.model.observe()
+
+    # Block reset, so that each case starts with no turn taken
+    async def restart(self, mode, weights, share):
+        dut = self.dut
+        self.mode = mode
+        self.modes = [mode, mode]
+        self.run_active = int(mode == MODE_OFFLINE)
+        dut.cfg_mode.value = mode
+        dut.cfg_share.value = share
+        dut.run_active.value = self.run_active
+        self.set_weights(*weights)
+        dut.rst_n.value = 0
+        for master in self.masters:
+            master.idle()
+        self.bist.idle()
+        self.ctrl.idle()
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        for master in self.masters:
+            master.reset()
+        self.bist.reset()
+        self.ctrl.reset()
+        self.requests.clear()
+        self.forwarded.clear()
+        self.resp.clear()
+        self.waits.clear()
+        dut.rst_n.value = 1
+
+
+# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 @cocotb.test()
@@ -1264,3 +1694,51 @@ async def axi_master_ports(dut):
     if checked != 8:
         env.fail(f"only {checked} of 8 bursts checked")
     env.finish("axi_master_ports")
+
+
+@cocotb.test()
+async def grant_hold_back(dut):
+    """BIST grants and refusals against a reference of the hold-back rule, cycle by cycle.
+
+    Offline, and online with no window at share 255, both ports saturate AR and
+    AW with one- and two-beat bursts, the BIST always offers a read and a write
+    and the controller's ready toggles at random. The model follows the heads,
+    their counted cycles and the turn from the ports and the grant probes. The
+    BIST grant is read from the BIST port, where the ready of the two-slot
+    stage rises in the cycle after each grant, and is checked against the
+    order and timing of the requests at the controller port.
+
+    Not seen at the ports and taken from the probes instead: the write-order
+    queue room, the token level, and whether a head is held by its ID limit or
+    a full local responder in a cycle in which an answer is taken. The
+    specification gives no capacity for the controller stage or for the BIST
+    write data, so a refusal is judged only with at most one request in the
+    stage and, on AW, fewer than four BIST W beats owed to the controller, the
+    size of the write data queue in the unit's design document.
+    """
+    env = HoldBackEnv(dut, seed=25)
+    await env.start()
+    cases = [((4, 4), 0.85, 0.9), ((1, 4), 0.6, 0.5), ((4, 1), 0.85, 0.3), ((2, 3), 0.6, 0.9)]
+    for mode in (MODE_OFFLINE, MODE_ONLINE):
+        for weights, ready, write_ready in cases:
+            await env.restart(mode, weights, share=255)
+            env.ctrl.ready_rate = {"ar": ready, "aw": ready, "w": write_ready}
+            env.ctrl.latency = (4, 20)
+            for master in env.masters:
+                master.read_rate = 1.0
+                master.write_rate = 1.0
+                master.short = True
+                master.ready_rate = 1.0
+            env.bist.rate = 1.0
+            env.model.start(mode, weights)
+            await env.run(1500)
+            env.model.stop()
+            await env.drain()
+
+    env.model.report("grant_hold_back")
+    for mode, figures in env.model.figures.items():
+        for channel in CHANNELS:
+            if figures["run"][channel] < 2:
+                env.fail(f"{MODE_NAMES[mode]}: no two BIST {channel.upper()} grants in a row "
+                         "past a waiting head")
+    env.finish("grant_hold_back")
