@@ -684,6 +684,10 @@ Test                      Case
                           CPU writes at full rate
 ``grant_wait_bound``      both ports and the BIST saturating, four weight
                           pairs
+``grant_hold_back``       offline and online without windows, both ports and
+                          the BIST saturating, four weight pairs, every BIST
+                          grant and refusal against a reference of the
+                          hold-back rule
 ``bist_streaming``        offline BIST reads, then writes, controller always
                           ready, R after 80 cycles and B after 40
 ``axi_master_ports``      cocotbext-axi masters on both ports, burst writes
@@ -836,6 +840,14 @@ Test                      TM AR  CPU AR  TM AW  CPU AW
 ========================  =====  ======  =====  ======
 
 The traffic manager sends no reads in ``delayed_write_data``.
+
+Run by the same runner with seed 1, ``grant_hold_back`` gave runs of up to 9
+BIST AR grants and up to 11 BIST AW grants past a waiting head, and its
+reference measured a longest wait of 11 counted cycles on both channels of
+both ports in both modes. The test fails in offline mode. There the unit
+refuses the BIST while every head is below the limit by the counting of the
+interface specification, section 10.3, which leaves out the cycles in which
+the controller's ready is low.
 
 The bucket proof (tasks prove and pdr), the firewall proof, the four
 wait_arb and six route_merge tasks of the ``formal`` target and the bounded
