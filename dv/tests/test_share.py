@@ -849,13 +849,15 @@ class Env:
 # Hold-back reference model
 # -----------------------------------------------------------------------------
 CHANNELS = ("ar", "aw")
-HOLD_LIMIT = 11
+HOLD_LIMIT = 9
+WAIT_MARGIN = 10
 TOKEN = 256
 ID_LIMIT = 63
 LOCAL_ANSWERS = 4
 BIST_STAGE_SLOTS = 2
 CONTROLLER_SLOTS = 2
-BIST_WRITE_BEATS = 4
+WORDER_DEPTH = 16
+WEIGHT_CHANGES = 300
 MODE_NAMES = {MODE_OFFLINE: "offline", MODE_ONLINE: "online", MODE_DIAG: "diagnostic"}
 
 
@@ -868,13 +870,21 @@ def either(first, second):
     return False
 
 
+def grants_ahead(balance, port, weights):
+    """Grants of the other port before the balance crosses to this port's side."""
+    if port == 0 and balance > 0:
+        return -(-balance // weights[0])
+    if port == 1 and balance <= 0:
+        return -(-(1 - balance) // weights[1])
+    return 0
+
+
 class HoldBackChannel:
     def __init__(self):
         self.queue = [deque(), deque()]
         self.last_grant = [None, None]
         self.counted = [0, 0]
-        self.owner = None
-        self.taken = 0
+        self.balance = 0
         self.bist_stage = 0
         self.granted = deque()
         self.stage_used = 0
@@ -895,22 +905,25 @@ class HoldBack:
         self.env = env
         self.dut = env.dut
         self.active = False
-        self.figures = {}
+        self.all_figures = {}
+        self.figures = None
 
-    def start(self, mode, weights):
+    def start(self, mode, phase, weights):
         self.mode = mode
-        self.weights = weights
+        self.weights = tuple(weights)
         self.channels = {channel: HoldBackChannel() for channel in CHANNELS}
         self.write_beats = [[], []]
         self.write_base = [0, 0]
         self.write_order = deque()
         self.previous = None
         self.active = True
-        self.figures.setdefault(mode, {
+        self.figures = self.all_figures.setdefault((mode, phase), {
             "run": {channel: 0 for channel in CHANNELS},
             "wait": {(channel, port): 0 for channel in CHANNELS for port in range(2)},
+            "moved": {channel: 0 for channel in CHANNELS},
             "bist_grants": 0, "grants_past_head": 0, "refusals_judged": 0, "held_back": 0,
-            "probe_decided": 0, "worder_full": 0,
+            "held_by_ahead": 0, "turns_judged": 0, "probe_decided": 0, "heads_held": 0,
+            "worder_full": 0, "worder_peak": 0, "weight_changes": 0, "cycles": 0,
         })
 
     def stop(self):
@@ -921,6 +934,8 @@ class HoldBack:
         dut = self.dut
         now = {"cycle": self.env.cycle, "worder_room": value(dut.probe_worder_room),
                "level": value(dut.probe_bucket_level),
+               "weights": (value(dut.cfg_weight_tm), value(dut.cfg_weight_cpu)),
+               "w_offered": value(dut.ddr_axi_wvalid),
                "w_taken": value(dut.ddr_axi_wvalid) and value(dut.ddr_axi_wready)}
         for channel in CHANNELS:
             now[channel] = {
@@ -961,12 +976,14 @@ class HoldBack:
         self.previous = now
 
     def judge(self, now, after):
+        self.figures["cycles"] += 1
         answered = {channel: [0, 0] for channel in CHANNELS}
         for port, signals in enumerate(now["ports"]):
             for channel, key in (("ar", "r"), ("aw", "b")):
                 bursts = self.channels[channel].bursts[port].get(signals[key])
                 if bursts:
                     answered[channel][port] = bursts[0]
+
         for channel in CHANNELS:
             state = self.channels[channel]
             bist, staged = self.bist_grant(state, channel, now, after)
@@ -976,6 +993,8 @@ class HoldBack:
             self.check_rule(state, channel, now, heads, granted, bist, staged)
             self.take_grants(state, channel, now, heads, granted, bist)
         self.take_handshakes(now, answered)
+        if now["weights"] != self.weights:
+            self.change_weights(now["weights"])
 
     # -------------------------------------------------------------------------
     # BIST request stage
@@ -1038,7 +1057,7 @@ class HoldBack:
         probe = bool((signals["waiting"] >> port) & 1)
         if blocked is None:
             eligible = probe
-            self.figures[self.mode]["probe_decided"] += 1
+            self.figures["probe_decided"] += 1
         else:
             eligible = not blocked
             if eligible != probe:
@@ -1046,14 +1065,10 @@ class HoldBack:
                               f"{'eligible' if eligible else 'held'}, unit "
                               f"{'eligible' if probe else 'held'}")
 
-        # Grants left in the other port's turn, a range until the first grant
-        if state.owner is None:
-            left = (0, self.weights[1 - port])
-        elif state.owner == port:
-            left = (0, 0)
-        else:
-            left = (self.weights[state.owner] - state.taken,) * 2
-        return {"fragment": fragment, "eligible": eligible, "left": left}
+        if not eligible:
+            self.figures["heads_held"] += 1
+        return {"fragment": fragment, "eligible": eligible,
+                "ahead": grants_ahead(state.balance, port, self.weights)}
 
     # -------------------------------------------------------------------------
     # Rule checks
@@ -1061,62 +1076,89 @@ class HoldBack:
     def check_rule(self, state, channel, now, heads, granted, bist, staged):
         cycle = now["cycle"]
         label = channel.upper()
-        figures = self.figures[self.mode]
+        figures = self.figures
         waiting = [port for port in range(2) if heads[port] and heads[port]["eligible"]]
-        least = {port: state.counted[port] + heads[port]["left"][0] for port in waiting}
-        most = {port: state.counted[port] + heads[port]["left"][1] for port in waiting}
+        blocking = [port for port in waiting
+                    if state.counted[port] + heads[port]["ahead"] >= HOLD_LIMIT]
+        room = state.stage_used < CONTROLLER_SLOTS
+        if channel == "aw":
+            room = room and now["worder_room"]
+        asks = [port in waiting and (self.mode == MODE_OFFLINE or room) for port in range(2)]
+        first = 0 if state.balance <= 0 else 1
+
+        # Write-order queue against the writes owing W beats. The unit can free a
+        # slot before the controller takes the last beat, so more than 16 writes
+        # may owe beats with room left, but only while a W beat is offered.
+        if channel == "aw":
+            owing = len(self.write_order)
+            if not now["worder_room"] and owing < WORDER_DEPTH:
+                self.env.fail(f"write-order queue full in cycle {cycle} with {owing} writes "
+                              "owing W beats")
+            if now["worder_room"] and owing >= WORDER_DEPTH and not now["w_offered"]:
+                self.env.fail(f"write-order room in cycle {cycle} with {owing} writes owing "
+                              "W beats and none offered to the controller")
+            if not now["worder_room"]:
+                figures["worder_full"] += 1
+            figures["worder_peak"] = max(figures["worder_peak"], owing)
+
+        # One grant a cycle, only with room, mission grants in the order of the balance
+        if sum(granted) + bist > 1:
+            self.env.fail(f"{label} granted {granted} and BIST {bist} in cycle {cycle}")
+        if (bist or (any(granted) and self.mode != MODE_OFFLINE)) and not room:
+            self.env.fail(f"{label} granted in cycle {cycle} with {state.stage_used} requests "
+                          f"in the controller stage and write-order room {now['worder_room']}")
+        if granted[1 - first] and asks[first]:
+            self.env.fail(f"{label} granted {PORTS[1 - first]} in cycle {cycle} at balance "
+                          f"{state.balance}, where {PORTS[first]} goes first and asks")
+        if any(granted) and all(asks):
+            figures["turns_judged"] += 1
+        if not bist and not any(granted) and any(asks):
+            self.env.fail(f"{label} granted nothing in cycle {cycle} with a mission head asking")
 
         # Every head passed by a BIST grant is below the limit
         if bist:
             figures["bist_grants"] += 1
-            if any(not granted[port] for port in waiting):
+            if waiting:
                 figures["grants_past_head"] += 1
-            for port in waiting:
-                if not granted[port] and least[port] >= HOLD_LIMIT:
-                    self.env.fail(f"BIST {label} granted in cycle {cycle} past the "
-                                  f"{PORTS[port]} head with {state.counted[port]} counted "
-                                  f"cycles and {heads[port]['left'][0]} grants left")
+            for port in blocking:
+                self.env.fail(f"BIST {label} granted in cycle {cycle} past the {PORTS[port]} "
+                              f"head with {state.counted[port]} counted cycles and "
+                              f"{heads[port]['ahead']} grants ahead")
 
-        # No refusal while the BIST may be granted and no head holds it back
-        owed = sum(beats for source, beats in self.write_order if source == SRC_BIST)
-        if channel == "aw" and not now["worder_room"]:
-            figures["worder_full"] += 1
-        may = staged > 0 and state.stage_used < CONTROLLER_SLOTS
-        if channel == "aw":
-            may = may and now["worder_room"] and owed < BIST_WRITE_BEATS
+        # No refusal while the BIST may be granted and no head blocks it
+        may = staged > 0 and room
         # Below two tokens a BIST read that may go keeps the write out, so AW is
         # judged only with two.
         if self.mode != MODE_OFFLINE:
             may = may and now["level"] >= (TOKEN if channel == "ar" else 2 * TOKEN)
-        if any(most[port] >= HOLD_LIMIT for port in waiting):
+        if may and blocking:
             figures["held_back"] += 1
+            if all(state.counted[port] < HOLD_LIMIT for port in blocking):
+                figures["held_by_ahead"] += 1
         elif may:
             figures["refusals_judged"] += 1
             if not bist:
                 below = ", ".join(f"{PORTS[port]} {state.counted[port]} counted and "
-                                  f"{heads[port]['left'][1]} left" for port in waiting)
+                                  f"{heads[port]['ahead']} ahead" for port in waiting)
                 self.env.fail(f"BIST {label} refused in cycle {cycle} with "
-                              f"{state.stage_used} requests in the controller stage, heads: "
-                              f"{below or 'none'}")
+                              f"{state.stage_used} requests in the controller stage, balance "
+                              f"{state.balance}, heads: {below or 'none'}")
 
         # Runs of BIST grants past a waiting head
         if any(granted):
             state.run = 0
         if bist:
-            past = any(not granted[port] for port in waiting)
-            state.run = state.run + 1 if past else 0
+            state.run = state.run + 1 if waiting else 0
             figures["run"][channel] = max(figures["run"][channel], state.run)
 
     # -------------------------------------------------------------------------
-    # Grants, turn and controller stage
+    # Grants, balance and controller stage
     # -------------------------------------------------------------------------
     def take_grants(self, state, channel, now, heads, granted, bist):
         cycle = now["cycle"]
         label = channel.upper()
         signals = now[channel]
-        figures = self.figures[self.mode]
-        if granted[0] and granted[1]:
-            self.env.fail(f"{label} granted both ports in cycle {cycle}")
+        figures = self.figures
 
         # Controller port order and timing of the grants before this cycle
         if signals["valid"] and not state.port_busy:
@@ -1144,14 +1186,19 @@ class HoldBack:
                 if not self.write_order[0][1]:
                     self.write_order.popleft()
 
-        # Mission grants, the turn and the counted cycles of the heads left waiting
-        counted = signals["ready"] and (channel == "ar" or now["worder_room"])
+        # Counted cycles of the heads left waiting
+        forwarded = self.mode != MODE_OFFLINE
+        counts = not forwarded or (signals["ready"] and (channel == "ar" or now["worder_room"]))
+        first = 0 if state.balance <= 0 else 1
         for port in range(2):
             head = heads[port]
             state.local_last[port] = 0
             if not granted[port]:
-                if head is not None and head["eligible"] and counted:
+                if head is not None and head["eligible"] and counts:
                     state.counted[port] += 1
+                    if state.counted[port] == WAIT_MARGIN:
+                        self.env.fail(f"{label} head of {PORTS[port]} not granted by its "
+                                      f"{WAIT_MARGIN}th counted cycle, cycle {cycle}")
                     if state.counted[port] == WAIT_BOUND:
                         self.env.fail(f"{label} head of {PORTS[port]} reached {WAIT_BOUND} "
                                       f"counted cycles in cycle {cycle}")
@@ -1164,15 +1211,14 @@ class HoldBack:
             state.queue[port].popleft()
             state.last_grant[port] = cycle
             state.counted[port] = 0
-            if state.owner == port:
-                state.taken += 1
-            else:
-                state.owner = port
-                state.taken = 1
-            if state.taken == self.weights[port]:
-                state.owner = 1 - port
-                state.taken = 0
-            if (signals["forward"] >> port) & 1:
+
+            if port == first:
+                state.balance += self.weights[1] if port == 0 else -self.weights[0]
+            if (signals["forward"] >> port) & 1 != forwarded:
+                self.env.fail(f"{label} grant of {PORTS[port]} in cycle {cycle} "
+                              f"{'not ' if forwarded else ''}forwarded in "
+                              f"{MODE_NAMES[self.mode]} mode")
+            if forwarded:
                 state.granted.append((PORT_SOURCE[port], cycle))
                 state.stage_used += 1
                 if channel == "aw":
@@ -1185,6 +1231,18 @@ class HoldBack:
             state.stage_used += 1
             if channel == "aw":
                 self.write_order.append([SRC_BIST, 1])
+
+    # PORT_WEIGHT reaches the arbiter in the cycle after it changes. The cycle of
+    # the change still runs on the weights before it, and the balance that its
+    # grant leaves is what is set to 1 or 0.
+    def change_weights(self, weights):
+        self.figures["weight_changes"] += 1
+        for channel in CHANNELS:
+            state = self.channels[channel]
+            if state.balance not in (0, 1):
+                self.figures["moved"][channel] += 1
+            state.balance = 1 if state.balance > 0 else 0
+        self.weights = weights
 
     # -------------------------------------------------------------------------
     # Port handshakes
@@ -1219,14 +1277,25 @@ class HoldBack:
                     state.outstanding[port].get(request["id"], 0) + len(pieces)
 
     def report(self, label):
-        for mode, figures in sorted(self.figures.items()):
-            name = MODE_NAMES[mode]
-            self.dut._log.info("%s: %s, %d BIST grants, %d of them past a waiting head, %d "
-                               "cycles judged for refusal, %d held back, %d with the write-order "
-                               "queue full, %d head cycles decided by the probe", label, name,
+        for (mode, phase), figures in sorted(self.all_figures.items()):
+            name = f"{MODE_NAMES[mode]} {phase}"
+            self.dut._log.info("%s: %s, %d cycles, %d BIST grants, %d of them past a waiting "
+                               "head, %d cycles judged for refusal, %d held back (%d of them "
+                               "by grants ahead), %d mission grants judged for turn, %d head "
+                               "cycles held by the ID limit or a full local responder, %d head "
+                               "cycles decided by the probe", label, name, figures["cycles"],
                                figures["bist_grants"], figures["grants_past_head"],
                                figures["refusals_judged"], figures["held_back"],
-                               figures["worder_full"], figures["probe_decided"])
+                               figures["held_by_ahead"], figures["turns_judged"],
+                               figures["heads_held"], figures["probe_decided"])
+            self.dut._log.info("%s: %s, write-order queue full in %d cycles, at most %d "
+                               "writes owing W beats", label, name, figures["worder_full"],
+                               figures["worder_peak"])
+            if figures["weight_changes"]:
+                self.dut._log.info("%s: %s, %d PORT_WEIGHT changes, balance set from "
+                                   "outside 0 and 1 by %d on AR and %d on AW", label, name,
+                                   figures["weight_changes"], figures["moved"]["ar"],
+                                   figures["moved"]["aw"])
             for channel in CHANNELS:
                 self.dut._log.info("%s: %s, longest run of BIST %s grants past a waiting "
                                    "head: %d", label, name, channel.upper(),
@@ -1246,7 +1315,7 @@ class HoldBackEnv(Env):
         super().measure_waits()
         self.model.observe()
 
-    # Block reset, so that each case starts with no turn taken
+    # Block reset, so that each case starts with the balance cleared
     async def restart(self, mode, weights, share):
         dut = self.dut
         self.mode = mode
@@ -1272,6 +1341,25 @@ class HoldBackEnv(Env):
         self.resp.clear()
         self.waits.clear()
         dut.rst_n.value = 1
+
+    # Both ports and the BIST saturating, the model following from the first cycle
+    async def saturate(self, mode, phase, weights, ready, write_ready):
+        await self.restart(mode, weights, share=255)
+        self.ctrl.ready_rate = {"ar": ready, "aw": ready, "w": write_ready}
+        self.ctrl.latency = (4, 20)
+        # Responses at full rate, so that the BIST keeps an ID free to offer
+        self.ctrl.response_rate = 1.0
+        for master in self.masters:
+            master.read_rate = 1.0
+            master.write_rate = 1.0
+            master.short = True
+            master.ready_rate = 1.0
+        self.bist.rate = 1.0
+        self.model.start(mode, phase, weights)
+
+    async def settle(self):
+        self.model.stop()
+        await self.drain()
 
 
 # -----------------------------------------------------------------------------
@@ -1698,47 +1786,69 @@ async def axi_master_ports(dut):
 
 @cocotb.test()
 async def grant_hold_back(dut):
-    """BIST grants and refusals against a reference of the hold-back rule, cycle by cycle.
+    """BIST and mission grants against a reference of the arbitration rule, cycle by cycle.
 
     Offline, and online with no window at share 255, both ports saturate AR and
     AW with one- and two-beat bursts, the BIST always offers a read and a write
-    and the controller's ready toggles at random. The model follows the heads,
-    their counted cycles and the turn from the ports and the grant probes. The
-    BIST grant is read from the BIST port, where the ready of the two-slot
-    stage rises in the cycle after each grant, and is checked against the
-    order and timing of the requests at the controller port.
+    and the controller's ready toggles at random. Each mode runs four fixed
+    weight pairs, then PORT_WEIGHT changed at random cycles, then the
+    controller's W ready held low for long stretches so that the write-order
+    queue fills. The model follows the heads, their counted cycles and the
+    balance from the ports and the grant probes. The BIST grant is read from
+    the BIST port, where the ready of the two-slot stage rises in the cycle
+    after each grant, and is checked against the order and timing of the
+    requests at the controller port.
 
     Not seen at the ports and taken from the probes instead: the write-order
-    queue room, the token level, and whether a head is held by its ID limit or
-    a full local responder in a cycle in which an answer is taken. The
-    specification gives no capacity for the controller stage or for the BIST
-    write data, so a refusal is judged only with at most one request in the
-    stage and, on AW, fewer than four BIST W beats owed to the controller, the
-    size of the write data queue in the unit's design document.
+    queue room, checked against the model's own count of writes owing W beats,
+    the token level, and whether a head is held by its ID limit or a full
+    local responder in a cycle in which an answer is taken.
     """
     env = HoldBackEnv(dut, seed=25)
     await env.start()
+    rng = random.Random(env.seed * 43 + 11)
     cases = [((4, 4), 0.85, 0.9), ((1, 4), 0.6, 0.5), ((4, 1), 0.85, 0.3), ((2, 3), 0.6, 0.9)]
+    pairs = [(tm, cpu) for tm in range(1, 5) for cpu in range(1, 5)]
     for mode in (MODE_OFFLINE, MODE_ONLINE):
         for weights, ready, write_ready in cases:
-            await env.restart(mode, weights, share=255)
-            env.ctrl.ready_rate = {"ar": ready, "aw": ready, "w": write_ready}
-            env.ctrl.latency = (4, 20)
-            for master in env.masters:
-                master.read_rate = 1.0
-                master.write_rate = 1.0
-                master.short = True
-                master.ready_rate = 1.0
-            env.bist.rate = 1.0
-            env.model.start(mode, weights)
+            await env.saturate(mode, "fixed", weights, ready, write_ready)
             await env.run(1500)
-            env.model.stop()
-            await env.drain()
+            await env.settle()
+
+        # PORT_WEIGHT changes, some in consecutive cycles
+        weights = (2, 3)
+        await env.saturate(mode, "weights", weights, 0.75, 0.8)
+        for _ in range(WEIGHT_CHANGES):
+            await env.run(rng.randint(1, 3) if rng.random() < 0.25 else rng.randint(4, 24))
+            weights = rng.choice([pair for pair in pairs if pair != weights])
+            env.set_weights(*weights)
+        await env.run(20)
+        await env.settle()
+
+        # Controller W ready low for long stretches
+        await env.saturate(mode, "w_stalled", (3, 2), 0.6, 0.0)
+        for _ in range(16):
+            env.ctrl.ready_rate["w"] = 0.0
+            await env.run(rng.randint(60, 200))
+            env.ctrl.ready_rate["w"] = 0.9
+            await env.run(rng.randint(10, 50))
+        await env.settle()
 
     env.model.report("grant_hold_back")
-    for mode, figures in env.model.figures.items():
+    for (mode, phase), figures in env.model.all_figures.items():
+        name = f"{MODE_NAMES[mode]} {phase}"
+        if phase == "weights" and (figures["weight_changes"] != WEIGHT_CHANGES
+                                   or not all(figures["moved"].values())):
+            env.fail(f"{name}: {figures['weight_changes']} of {WEIGHT_CHANGES} weight changes "
+                     f"seen, balance set from outside 0 and 1 {figures['moved']}")
+        if phase == "w_stalled" and (not figures["worder_full"]
+                                     or figures["worder_peak"] < WORDER_DEPTH):
+            env.fail(f"{name}: write-order queue did not fill")
+    for mode in (MODE_OFFLINE, MODE_ONLINE):
         for channel in CHANNELS:
-            if figures["run"][channel] < 2:
+            run = max(figures["run"][channel] for (phase_mode, _), figures
+                      in env.model.all_figures.items() if phase_mode == mode)
+            if run < 2:
                 env.fail(f"{MODE_NAMES[mode]}: no two BIST {channel.upper()} grants in a row "
                          "past a waiting head")
     env.finish("grant_hold_back")
