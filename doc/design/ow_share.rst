@@ -696,9 +696,11 @@ Test                      Case
 ``grant_wait_bound``      both ports and the BIST saturating, four weight
                           pairs
 ``grant_hold_back``       offline and online without windows, both ports and
-                          the BIST saturating, four weight pairs, every BIST
-                          grant and refusal against a reference of the
-                          hold-back rule
+                          the BIST saturating, four fixed weight pairs, then
+                          300 PORT_WEIGHT changes at random cycles, then the
+                          controller's W ready low for 60 to 200 cycles at a
+                          time, every mission and BIST grant and every BIST
+                          refusal against a reference of the arbitration rule
 ``bist_streaming``        offline BIST reads, then writes, controller always
                           ready, R after 80 cycles and B after 40
 ``axi_master_ports``      cocotbext-axi masters on both ports, burst writes
@@ -852,13 +854,28 @@ Test                      TM AR  CPU AR  TM AW  CPU AW
 
 The traffic manager sends no reads in ``delayed_write_data``.
 
-Run by the same runner with seed 1, ``grant_hold_back`` gave runs of up to 9
-BIST AR grants and up to 11 BIST AW grants past a waiting head, and its
-reference measured a longest wait of 11 counted cycles on both channels of
-both ports in both modes. The test fails in offline mode. There the unit
-refuses the BIST while every head is below the limit by the counting of the
-interface specification, section 10.3, which leaves out the cycles in which
-the controller's ready is low.
+The figures of ``grant_hold_back``, run by the same runner with seed 1, are
+listed in the table below. A run is a series of BIST grants on one channel
+while a mission head waits, and the longest wait is in counted cycles of
+the interface specification, section 10.3.
+
+=======  ==============  =======  =======  =======  ===========
+Mode     Phase           Run on   Run on   Longest  Write-order
+                         AR       AW       wait     queue full
+=======  ==============  =======  =======  =======  ===========
+offline  fixed weights   8        8        9        1,147 cycles
+offline  weight changes  8        9        9        0 cycles
+offline  W ready low     8        8        9        1,834 cycles
+online   fixed weights   8        12       9        1,657 cycles
+online   weight changes  8        11       9        200 cycles
+online   W ready low     8        10       9        1,773 cycles
+=======  ==============  =======  =======  =======  ===========
+
+The longest wait was the same on AR and AW and at both ports. Of the 300
+weight changes in each mode, 160 offline and 147 online found the AR balance
+outside 0 and 1, and 148 and 106 the AW balance. A head held by its ID limit
+or by a full local responder was seen in one cycle of the run, so the test
+does not exercise the rule that such a head does not hold back the BIST.
 
 The bucket proof (tasks prove and pdr), the firewall proof, the four
 wait_arb and six route_merge tasks of the ``formal`` target and the bounded
