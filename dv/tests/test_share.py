@@ -3,6 +3,7 @@
 # =============================================================================
 
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -845,6 +846,523 @@ class Env:
 
 
 # -----------------------------------------------------------------------------
+# Hold-back reference model
+# -----------------------------------------------------------------------------
+CHANNELS = ("ar", "aw")
+HOLD_LIMIT = 9
+WAIT_MARGIN = 10
+TOKEN = 256
+ID_LIMIT = 63
+LOCAL_ANSWERS = 4
+BIST_STAGE_SLOTS = 2
+CONTROLLER_SLOTS = 2
+WORDER_DEPTH = 16
+WEIGHT_CHANGES = 300
+MODE_NAMES = {MODE_OFFLINE: "offline", MODE_ONLINE: "online", MODE_DIAG: "diagnostic"}
+
+
+def either(first, second):
+    """Either of two conditions, None standing for one that cannot be seen."""
+    if first or second:
+        return True
+    if first is None or second is None:
+        return None
+    return False
+
+
+def grants_ahead(balance, port, weights):
+    """Grants of the other port before the balance crosses to this port's side."""
+    if port == 0 and balance > 0:
+        return -(-balance // weights[0])
+    if port == 1 and balance <= 0:
+        return -(-(1 - balance) // weights[1])
+    return 0
+
+
+class HoldBackChannel:
+    def __init__(self):
+        self.queue = [deque(), deque()]
+        self.last_grant = [None, None]
+        self.counted = [0, 0]
+        self.balance = 0
+        self.bist_stage = 0
+        self.granted = deque()
+        self.stage_used = 0
+        self.port_busy = False
+        self.last_take = None
+        self.local_grants = [0, 0]
+        self.local_last = [0, 0]
+        self.answers = [0, 0]
+        self.bursts = [{}, {}]
+        self.outstanding = [{}, {}]
+        self.run = 0
+
+
+class HoldBack:
+    """Reference arbiter for the BIST hold-back rule, fed from the unit's ports."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.active = False
+        self.all_figures = {}
+        self.figures = None
+
+    def start(self, mode, phase, weights):
+        self.mode = mode
+        self.weights = tuple(weights)
+        self.channels = {channel: HoldBackChannel() for channel in CHANNELS}
+        self.write_beats = [[], []]
+        self.write_base = [0, 0]
+        self.write_order = deque()
+        self.previous = None
+        self.active = True
+        self.figures = self.all_figures.setdefault((mode, phase), {
+            "run": {channel: 0 for channel in CHANNELS},
+            "wait": {(channel, port): 0 for channel in CHANNELS for port in range(2)},
+            "moved": {channel: 0 for channel in CHANNELS},
+            "bist_grants": 0, "grants_past_head": 0, "refusals_judged": 0, "held_back": 0,
+            "held_by_ahead": 0, "turns_judged": 0, "probe_decided": 0, "heads_held": 0,
+            "worder_full": 0, "worder_peak": 0, "weight_changes": 0, "cycles": 0,
+        })
+
+    def stop(self):
+        self.active = False
+
+    # Port and probe values of the cycle that just ended
+    def capture(self):
+        dut = self.dut
+        now = {"cycle": self.env.cycle, "worder_room": value(dut.probe_worder_room),
+               "level": value(dut.probe_bucket_level),
+               "weights": (value(dut.cfg_weight_tm), value(dut.cfg_weight_cpu)),
+               "w_offered": value(dut.ddr_axi_wvalid),
+               "w_taken": value(dut.ddr_axi_wvalid) and value(dut.ddr_axi_wready)}
+        for channel in CHANNELS:
+            now[channel] = {
+                "bist_valid": value(getattr(dut, f"bist_{channel}_valid")),
+                "bist_ready": value(getattr(dut, f"bist_{channel}_ready")),
+                "valid": value(getattr(dut, f"ddr_axi_{channel}valid")),
+                "ready": value(getattr(dut, f"ddr_axi_{channel}ready")),
+                "source": value(getattr(dut, f"ddr_axi_{channel}id")) >> 7,
+                "grant": value(getattr(dut, f"probe_{channel}_grant")),
+                "forward": value(getattr(dut, f"probe_{channel}_forward")),
+                "waiting": value(getattr(dut, f"probe_{channel}_waiting")),
+                "held": value(getattr(dut, f"probe_{channel}_held")),
+            }
+        now["ports"] = []
+        for master in self.env.masters:
+            sig = master.sig
+            port = {"w": value(sig["wvalid"]) and value(sig["wready"])}
+            for channel in CHANNELS:
+                port[channel] = None
+                if value(sig[channel + "valid"]) and value(sig[channel + "ready"]):
+                    port[channel] = {field: value(sig[channel + field]) for field in
+                                     ["id", "addr", "len", "size", "burst", "lock"]}
+            port["r"] = None
+            if value(sig["rvalid"]) and value(sig["rready"]) and value(sig["rlast"]):
+                port["r"] = value(sig["rid"])
+            port["b"] = value(sig["bid"]) if value(sig["bvalid"]) and value(sig["bready"]) \
+                else None
+            now["ports"].append(port)
+        return now
+
+    # A cycle is judged once the next one shows whether the BIST was granted
+    def observe(self):
+        if not self.active:
+            return
+        now = self.capture()
+        if self.previous is not None:
+            self.judge(self.previous, now)
+        self.previous = now
+
+    def judge(self, now, after):
+        self.figures["cycles"] += 1
+        answered = {channel: [0, 0] for channel in CHANNELS}
+        for port, signals in enumerate(now["ports"]):
+            for channel, key in (("ar", "r"), ("aw", "b")):
+                bursts = self.channels[channel].bursts[port].get(signals[key])
+                if bursts:
+                    answered[channel][port] = bursts[0]
+
+        for channel in CHANNELS:
+            state = self.channels[channel]
+            bist, staged = self.bist_grant(state, channel, now, after)
+            heads = [self.head(state, channel, port, now, answered[channel][port])
+                     for port in range(2)]
+            granted = [(now[channel]["grant"] >> port) & 1 for port in range(2)]
+            self.check_rule(state, channel, now, heads, granted, bist, staged)
+            self.take_grants(state, channel, now, heads, granted, bist)
+        self.take_handshakes(now, answered)
+        if now["weights"] != self.weights:
+            self.change_weights(now["weights"])
+
+    # -------------------------------------------------------------------------
+    # BIST request stage
+    # -------------------------------------------------------------------------
+    # With a request offered in every cycle the two-slot stage refills at once,
+    # so its ready is high exactly in the cycle after a grant.
+    def bist_grant(self, state, channel, now, after):
+        signals = now[channel]
+        cycle = now["cycle"]
+        staged = state.bist_stage
+        if signals["bist_valid"] and signals["bist_ready"] != int(staged < BIST_STAGE_SLOTS):
+            self.env.fail(f"BIST {channel.upper()} ready {signals['bist_ready']} with "
+                          f"{staged} requests in its stage in cycle {cycle}")
+        pushed = signals["bist_valid"] and signals["bist_ready"]
+        if staged == 0:
+            granted = 0
+        elif staged + pushed == BIST_STAGE_SLOTS and after[channel]["bist_valid"]:
+            granted = after[channel]["bist_ready"]
+        else:
+            self.env.fail(f"BIST {channel.upper()} grant of cycle {cycle} cannot be read, "
+                          "no request offered")
+            granted = 0
+        state.bist_stage = staged + pushed - granted
+        return granted, staged
+
+    # -------------------------------------------------------------------------
+    # Mission heads
+    # -------------------------------------------------------------------------
+    def head(self, state, channel, port, now, answered):
+        cycle = now["cycle"]
+        signals = now[channel]
+        fragment = state.queue[port][0] if state.queue[port] else None
+        start = None
+        if fragment is not None:
+            start = fragment["handshake"] + 2
+            if state.last_grant[port] is not None:
+                start = max(start, state.last_grant[port] + 1)
+            if channel == "aw":
+                beats = self.write_beats[port]
+                first = fragment["first_beat"]
+                start = max(start, beats[first] + 1) if first < len(beats) else None
+        present = start is not None and cycle >= start
+        seen = bool(((signals["waiting"] | signals["held"]) >> port) & 1)
+        if present != seen:
+            self.env.fail(f"{channel.upper()} head of {PORTS[port]} in cycle {cycle}: model "
+                          f"{'present' if present else 'absent'}, unit "
+                          f"{'present' if seen else 'absent'}")
+        if not present:
+            return None
+
+        # Outstanding limit and full local responder, open in a boundary cycle
+        others = state.outstanding[port].get(fragment["id"], 0) - 1
+        at_limit = False if others < ID_LIMIT else None
+        full = False
+        if self.mode == MODE_OFFLINE:
+            most = state.local_grants[port] - state.answers[port]
+            least = most - state.local_last[port] - answered
+            full = True if least >= LOCAL_ANSWERS else (False if most < LOCAL_ANSWERS else None)
+        blocked = either(at_limit, full)
+        probe = bool((signals["waiting"] >> port) & 1)
+        if blocked is None:
+            eligible = probe
+            self.figures["probe_decided"] += 1
+        else:
+            eligible = not blocked
+            if eligible != probe:
+                self.env.fail(f"{channel.upper()} head of {PORTS[port]} in cycle {cycle}: model "
+                              f"{'eligible' if eligible else 'held'}, unit "
+                              f"{'eligible' if probe else 'held'}")
+
+        if not eligible:
+            self.figures["heads_held"] += 1
+        return {"fragment": fragment, "eligible": eligible,
+                "ahead": grants_ahead(state.balance, port, self.weights)}
+
+    # -------------------------------------------------------------------------
+    # Rule checks
+    # -------------------------------------------------------------------------
+    def check_rule(self, state, channel, now, heads, granted, bist, staged):
+        cycle = now["cycle"]
+        label = channel.upper()
+        figures = self.figures
+        waiting = [port for port in range(2) if heads[port] and heads[port]["eligible"]]
+        blocking = [port for port in waiting
+                    if state.counted[port] + heads[port]["ahead"] >= HOLD_LIMIT]
+        room = state.stage_used < CONTROLLER_SLOTS
+        if channel == "aw":
+            room = room and now["worder_room"]
+        asks = [port in waiting and (self.mode == MODE_OFFLINE or room) for port in range(2)]
+        first = 0 if state.balance <= 0 else 1
+
+        # Write-order queue against the writes owing W beats. The unit can free a
+        # slot before the controller takes the last beat, so more than 16 writes
+        # may owe beats with room left, but only while a W beat is offered.
+        if channel == "aw":
+            owing = len(self.write_order)
+            if not now["worder_room"] and owing < WORDER_DEPTH:
+                self.env.fail(f"write-order queue full in cycle {cycle} with {owing} writes "
+                              "owing W beats")
+            if now["worder_room"] and owing >= WORDER_DEPTH and not now["w_offered"]:
+                self.env.fail(f"write-order room in cycle {cycle} with {owing} writes owing "
+                              "W beats and none offered to the controller")
+            if not now["worder_room"]:
+                figures["worder_full"] += 1
+            figures["worder_peak"] = max(figures["worder_peak"], owing)
+
+        # One grant a cycle, only with room, mission grants in the order of the balance
+        if sum(granted) + bist > 1:
+            self.env.fail(f"{label} granted {granted} and BIST {bist} in cycle {cycle}")
+        if (bist or (any(granted) and self.mode != MODE_OFFLINE)) and not room:
+            self.env.fail(f"{label} granted in cycle {cycle} with {state.stage_used} requests "
+                          f"in the controller stage and write-order room {now['worder_room']}")
+        if granted[1 - first] and asks[first]:
+            self.env.fail(f"{label} granted {PORTS[1 - first]} in cycle {cycle} at balance "
+                          f"{state.balance}, where {PORTS[first]} goes first and asks")
+        if any(granted) and all(asks):
+            figures["turns_judged"] += 1
+        if not bist and not any(granted) and any(asks):
+            self.env.fail(f"{label} granted nothing in cycle {cycle} with a mission head asking")
+
+        # Every head passed by a BIST grant is below the limit
+        if bist:
+            figures["bist_grants"] += 1
+            if waiting:
+                figures["grants_past_head"] += 1
+            for port in blocking:
+                self.env.fail(f"BIST {label} granted in cycle {cycle} past the {PORTS[port]} "
+                              f"head with {state.counted[port]} counted cycles and "
+                              f"{heads[port]['ahead']} grants ahead")
+
+        # No refusal while the BIST may be granted and no head blocks it
+        may = staged > 0 and room
+        # Below two tokens a BIST read that may go keeps the write out, so AW is
+        # judged only with two.
+        if self.mode != MODE_OFFLINE:
+            may = may and now["level"] >= (TOKEN if channel == "ar" else 2 * TOKEN)
+        if may and blocking:
+            figures["held_back"] += 1
+            if all(state.counted[port] < HOLD_LIMIT for port in blocking):
+                figures["held_by_ahead"] += 1
+        elif may:
+            figures["refusals_judged"] += 1
+            if not bist:
+                below = ", ".join(f"{PORTS[port]} {state.counted[port]} counted and "
+                                  f"{heads[port]['ahead']} ahead" for port in waiting)
+                self.env.fail(f"BIST {label} refused in cycle {cycle} with "
+                              f"{state.stage_used} requests in the controller stage, balance "
+                              f"{state.balance}, heads: {below or 'none'}")
+
+        # Runs of BIST grants past a waiting head
+        if any(granted):
+            state.run = 0
+        if bist:
+            state.run = state.run + 1 if waiting else 0
+            figures["run"][channel] = max(figures["run"][channel], state.run)
+
+    # -------------------------------------------------------------------------
+    # Grants, balance and controller stage
+    # -------------------------------------------------------------------------
+    def take_grants(self, state, channel, now, heads, granted, bist):
+        cycle = now["cycle"]
+        label = channel.upper()
+        signals = now[channel]
+        figures = self.figures
+
+        # Controller port order and timing of the grants before this cycle
+        if signals["valid"] and not state.port_busy:
+            if not state.granted:
+                self.env.fail(f"{label} request at the controller in cycle {cycle} with no "
+                              "grant before it")
+            else:
+                source, grant_cycle = state.granted.popleft()
+                due = grant_cycle + 1
+                if state.last_take is not None:
+                    due = max(due, state.last_take + 1)
+                if signals["source"] != source or cycle != due:
+                    self.env.fail(f"{label} request of source {signals['source']} at the "
+                                  f"controller in cycle {cycle}, expected source {source} in "
+                                  f"cycle {due}")
+        state.port_busy = signals["valid"] and not signals["ready"]
+        if signals["valid"] and signals["ready"]:
+            state.last_take = cycle
+            state.stage_used -= 1
+        if channel == "aw" and now["w_taken"]:
+            if not self.write_order:
+                self.env.fail(f"W beat at the controller in cycle {cycle} with no write granted")
+            else:
+                self.write_order[0][1] -= 1
+                if not self.write_order[0][1]:
+                    self.write_order.popleft()
+
+        # Counted cycles of the heads left waiting
+        forwarded = self.mode != MODE_OFFLINE
+        counts = not forwarded or (signals["ready"] and (channel == "ar" or now["worder_room"]))
+        first = 0 if state.balance <= 0 else 1
+        for port in range(2):
+            head = heads[port]
+            state.local_last[port] = 0
+            if not granted[port]:
+                if head is not None and head["eligible"] and counts:
+                    state.counted[port] += 1
+                    if state.counted[port] == WAIT_MARGIN:
+                        self.env.fail(f"{label} head of {PORTS[port]} not granted by its "
+                                      f"{WAIT_MARGIN}th counted cycle, cycle {cycle}")
+                    if state.counted[port] == WAIT_BOUND:
+                        self.env.fail(f"{label} head of {PORTS[port]} reached {WAIT_BOUND} "
+                                      f"counted cycles in cycle {cycle}")
+                continue
+            if head is None:
+                self.env.fail(f"{label} grant of {PORTS[port]} in cycle {cycle} with no head")
+                continue
+            key = (channel, port)
+            figures["wait"][key] = max(figures["wait"][key], state.counted[port])
+            state.queue[port].popleft()
+            state.last_grant[port] = cycle
+            state.counted[port] = 0
+
+            if port == first:
+                state.balance += self.weights[1] if port == 0 else -self.weights[0]
+            if (signals["forward"] >> port) & 1 != forwarded:
+                self.env.fail(f"{label} grant of {PORTS[port]} in cycle {cycle} "
+                              f"{'not ' if forwarded else ''}forwarded in "
+                              f"{MODE_NAMES[self.mode]} mode")
+            if forwarded:
+                state.granted.append((PORT_SOURCE[port], cycle))
+                state.stage_used += 1
+                if channel == "aw":
+                    self.write_order.append([PORT_SOURCE[port], head["fragment"]["beats"]])
+            else:
+                state.local_grants[port] += 1
+                state.local_last[port] = 1
+        if bist:
+            state.granted.append((SRC_BIST, cycle))
+            state.stage_used += 1
+            if channel == "aw":
+                self.write_order.append([SRC_BIST, 1])
+
+    # PORT_WEIGHT reaches the arbiter in the cycle after it changes. The cycle of
+    # the change still runs on the weights before it, and the balance that its
+    # grant leaves is what is set to 1 or 0.
+    def change_weights(self, weights):
+        self.figures["weight_changes"] += 1
+        for channel in CHANNELS:
+            state = self.channels[channel]
+            if state.balance not in (0, 1):
+                self.figures["moved"][channel] += 1
+            state.balance = 1 if state.balance > 0 else 0
+        self.weights = weights
+
+    # -------------------------------------------------------------------------
+    # Port handshakes
+    # -------------------------------------------------------------------------
+    def take_handshakes(self, now, answered):
+        cycle = now["cycle"]
+        for port, signals in enumerate(now["ports"]):
+            if signals["w"]:
+                self.write_beats[port].append(cycle)
+            for channel, key in (("ar", "r"), ("aw", "b")):
+                state = self.channels[channel]
+                ident = signals[key]
+                if answered[channel][port]:
+                    state.bursts[port][ident].popleft()
+                    state.outstanding[port][ident] -= answered[channel][port]
+                    if self.mode == MODE_OFFLINE:
+                        state.answers[port] += answered[channel][port]
+                request = signals[channel]
+                if request is None:
+                    continue
+                pieces = fragments(request)
+                for piece in pieces:
+                    fragment = {"handshake": cycle, "id": request["id"],
+                                "beats": piece["len"] + 1}
+                    if channel == "aw":
+                        fragment["first_beat"] = self.write_base[port] + piece["first"]
+                    state.queue[port].append(fragment)
+                if channel == "aw":
+                    self.write_base[port] += request["len"] + 1
+                state.bursts[port].setdefault(request["id"], deque()).append(len(pieces))
+                state.outstanding[port][request["id"]] = \
+                    state.outstanding[port].get(request["id"], 0) + len(pieces)
+
+    def report(self, label):
+        for (mode, phase), figures in sorted(self.all_figures.items()):
+            name = f"{MODE_NAMES[mode]} {phase}"
+            self.dut._log.info("%s: %s, %d cycles, %d BIST grants, %d of them past a waiting "
+                               "head, %d cycles judged for refusal, %d held back (%d of them "
+                               "by grants ahead), %d mission grants judged for turn, %d head "
+                               "cycles held by the ID limit or a full local responder, %d head "
+                               "cycles decided by the probe", label, name, figures["cycles"],
+                               figures["bist_grants"], figures["grants_past_head"],
+                               figures["refusals_judged"], figures["held_back"],
+                               figures["held_by_ahead"], figures["turns_judged"],
+                               figures["heads_held"], figures["probe_decided"])
+            self.dut._log.info("%s: %s, write-order queue full in %d cycles, at most %d "
+                               "writes owing W beats", label, name, figures["worder_full"],
+                               figures["worder_peak"])
+            if figures["weight_changes"]:
+                self.dut._log.info("%s: %s, %d PORT_WEIGHT changes, balance set from "
+                                   "outside 0 and 1 by %d on AR and %d on AW", label, name,
+                                   figures["weight_changes"], figures["moved"]["ar"],
+                                   figures["moved"]["aw"])
+            for channel in CHANNELS:
+                self.dut._log.info("%s: %s, longest run of BIST %s grants past a waiting "
+                                   "head: %d", label, name, channel.upper(),
+                                   figures["run"][channel])
+                for port in range(2):
+                    self.dut._log.info("%s: %s, longest %s wait of %s: %d counted cycles",
+                                       label, name, channel.upper(), PORTS[port],
+                                       figures["wait"][(channel, port)])
+
+
+class HoldBackEnv(Env):
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.model = HoldBack(self)
+
+    def measure_waits(self):
+        super().measure_waits()
+        self.model.observe()
+
+    # Block reset, so that each case starts with the balance cleared
+    async def restart(self, mode, weights, share):
+        dut = self.dut
+        self.mode = mode
+        self.modes = [mode, mode]
+        self.run_active = int(mode == MODE_OFFLINE)
+        dut.cfg_mode.value = mode
+        dut.cfg_share.value = share
+        dut.run_active.value = self.run_active
+        self.set_weights(*weights)
+        dut.rst_n.value = 0
+        for master in self.masters:
+            master.idle()
+        self.bist.idle()
+        self.ctrl.idle()
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        for master in self.masters:
+            master.reset()
+        self.bist.reset()
+        self.ctrl.reset()
+        self.requests.clear()
+        self.forwarded.clear()
+        self.resp.clear()
+        self.waits.clear()
+        dut.rst_n.value = 1
+
+    # Both ports and the BIST saturating, the model following from the first cycle
+    async def saturate(self, mode, phase, weights, ready, write_ready):
+        await self.restart(mode, weights, share=255)
+        self.ctrl.ready_rate = {"ar": ready, "aw": ready, "w": write_ready}
+        self.ctrl.latency = (4, 20)
+        # Responses at full rate, so that the BIST keeps an ID free to offer
+        self.ctrl.response_rate = 1.0
+        for master in self.masters:
+            master.read_rate = 1.0
+            master.write_rate = 1.0
+            master.short = True
+            master.ready_rate = 1.0
+        self.bist.rate = 1.0
+        self.model.start(mode, phase, weights)
+
+    async def settle(self):
+        self.model.stop()
+        await self.drain()
+
+
+# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 @cocotb.test()
@@ -1264,3 +1782,73 @@ async def axi_master_ports(dut):
     if checked != 8:
         env.fail(f"only {checked} of 8 bursts checked")
     env.finish("axi_master_ports")
+
+
+@cocotb.test()
+async def grant_hold_back(dut):
+    """BIST and mission grants against a reference of the arbitration rule, cycle by cycle.
+
+    Offline, and online with no window at share 255, both ports saturate AR and
+    AW with one- and two-beat bursts, the BIST always offers a read and a write
+    and the controller's ready toggles at random. Each mode runs four fixed
+    weight pairs, then PORT_WEIGHT changed at random cycles, then the
+    controller's W ready held low for long stretches so that the write-order
+    queue fills. The model follows the heads, their counted cycles and the
+    balance from the ports and the grant probes. The BIST grant is read from
+    the BIST port, where the ready of the two-slot stage rises in the cycle
+    after each grant, and is checked against the order and timing of the
+    requests at the controller port.
+
+    Not seen at the ports and taken from the probes instead: the write-order
+    queue room, checked against the model's own count of writes owing W beats,
+    the token level, and whether a head is held by its ID limit or a full
+    local responder in a cycle in which an answer is taken.
+    """
+    env = HoldBackEnv(dut, seed=25)
+    await env.start()
+    rng = random.Random(env.seed * 43 + 11)
+    cases = [((4, 4), 0.85, 0.9), ((1, 4), 0.6, 0.5), ((4, 1), 0.85, 0.3), ((2, 3), 0.6, 0.9)]
+    pairs = [(tm, cpu) for tm in range(1, 5) for cpu in range(1, 5)]
+    for mode in (MODE_OFFLINE, MODE_ONLINE):
+        for weights, ready, write_ready in cases:
+            await env.saturate(mode, "fixed", weights, ready, write_ready)
+            await env.run(1500)
+            await env.settle()
+
+        # PORT_WEIGHT changes, some in consecutive cycles
+        weights = (2, 3)
+        await env.saturate(mode, "weights", weights, 0.75, 0.8)
+        for _ in range(WEIGHT_CHANGES):
+            await env.run(rng.randint(1, 3) if rng.random() < 0.25 else rng.randint(4, 24))
+            weights = rng.choice([pair for pair in pairs if pair != weights])
+            env.set_weights(*weights)
+        await env.run(20)
+        await env.settle()
+
+        # Controller W ready low for long stretches
+        await env.saturate(mode, "w_stalled", (3, 2), 0.6, 0.0)
+        for _ in range(16):
+            env.ctrl.ready_rate["w"] = 0.0
+            await env.run(rng.randint(60, 200))
+            env.ctrl.ready_rate["w"] = 0.9
+            await env.run(rng.randint(10, 50))
+        await env.settle()
+
+    env.model.report("grant_hold_back")
+    for (mode, phase), figures in env.model.all_figures.items():
+        name = f"{MODE_NAMES[mode]} {phase}"
+        if phase == "weights" and (figures["weight_changes"] != WEIGHT_CHANGES
+                                   or not all(figures["moved"].values())):
+            env.fail(f"{name}: {figures['weight_changes']} of {WEIGHT_CHANGES} weight changes "
+                     f"seen, balance set from outside 0 and 1 {figures['moved']}")
+        if phase == "w_stalled" and (not figures["worder_full"]
+                                     or figures["worder_peak"] < WORDER_DEPTH):
+            env.fail(f"{name}: write-order queue did not fill")
+    for mode in (MODE_OFFLINE, MODE_ONLINE):
+        for channel in CHANNELS:
+            run = max(figures["run"][channel] for (phase_mode, _), figures
+                      in env.model.all_figures.items() if phase_mode == mode)
+            if run < 2:
+                env.fail(f"{MODE_NAMES[mode]}: no two BIST {channel.upper()} grants in a row "
+                         "past a waiting head")
+    env.finish("grant_hold_back")
