@@ -850,8 +850,10 @@ manager, and takes the traffic manager's PORT_WEIGHT from it when that port
 is the CPU. A grant to the other port, made while the first does not ask,
 leaves the balance unchanged. While both ports ask, their grants follow the
 ratio of their weights, and a port takes at most its weight divided by the
-other's, rounded up, grants in a row. In the cycle after PORT_WEIGHT
-changes, the balance becomes 1 if it is above zero and 0 otherwise.
+other's, rounded up, grants in a row. In the cycle in which PORT_WEIGHT
+shows a new value the arbiter still uses the old weights. From the next
+cycle it uses the new ones, and the balance left by that cycle becomes 1 if
+it is above zero and 0 otherwise.
 
 A mission fragment reaches the head of its port in the second cycle after
 the address handshake of its burst at the port, or in the cycle after the
