@@ -310,6 +310,16 @@ async def bist_window(online, rows=BIST_ROWS, program=None, share=SHARE_EIGHTH, 
 # -----------------------------------------------------------------------------
 # Sharing target
 # -----------------------------------------------------------------------------
+def run_problems(status, stopped):
+    """The BIST still running when the measurement ends, and stopped by ABORT."""
+    problems = []
+    if status & 0xF != STATE_RUNNING:
+        problems.append(f"BIST left the run during the measurement, STATUS 0x{status:08x}")
+    if stopped & 0xF != STATE_ABORTED:
+        problems.append(f"ABORT gave STATUS 0x{stopped:08x}")
+    return problems
+
+
 async def share_case(dut, name, kinds, lengths, stalls=(), seed=1, fast=FAST_BG, target=True,
                      queue=CONTROLLER_QUEUE, latency=((8, 40), (4, 30)), ids=None, program=None,
                      stall_level=0.2, weights=None, rows=BIST_ROWS, range_rows=BIST_RANGE_ROWS, depth=40,
@@ -364,11 +374,7 @@ async def share_case(dut, name, kinds, lengths, stalls=(), seed=1, fast=FAST_BG,
              f"STATUS 0x{status:08x} before ABORT")
     log.info(f"share {name}: BIST R beats {figures['read_bist']} of {figures['read_beats']}, BIST W beats "
              f"{figures['write_bist']} of {figures['write_beats']}, from {settle} cycles after START")
-    problems = []
-    if status & 0xF != STATE_RUNNING:
-        problems.append(f"BIST left the run during the measurement, STATUS 0x{status:08x}")
-    if stopped & 0xF != STATE_ABORTED:
-        problems.append(f"ABORT gave STATUS 0x{stopped:08x}")
+    problems = run_problems(status, stopped)
     if target and not (SHARE_LOW <= low and high <= SHARE_HIGH):
         problems.append(f"BIST share {100 * low:.2f}% to {100 * high:.2f}% of the data beats, target 11.5% to 13.5%")
 
@@ -1199,11 +1205,7 @@ async def share_write_pushback(dut, seed, initiator_gaps=False):
              f"{low_at} and {100 * high:.2f}% at cycle {high_at}, overall {figures['bist']} of {figures['beats']} "
              f"data beats in {figures['cycles']} cycles, longest port wait {waits[0]}, head wait {waits[1]}, "
              f"STATUS 0x{status:08x} before ABORT")
-    problems = []
-    if status & 0xF != STATE_RUNNING:
-        problems.append(f"BIST left the run during the measurement, STATUS 0x{status:08x}")
-    if stopped & 0xF != STATE_ABORTED:
-        problems.append(f"ABORT gave STATUS 0x{stopped:08x}")
+    problems = run_problems(status, stopped)
     if not (SHARE_LOW <= low and high <= SHARE_HIGH) and not initiator_gaps:
         problems.append(f"BIST share {100 * low:.2f}% to {100 * high:.2f}% of the data beats, target 11.5% to 13.5%")
 
