@@ -27,12 +27,15 @@ module ow_share_arb
   localparam int unsigned SUM_W = WAIT_W + 1;
   localparam int unsigned TURN_BALANCE_W = WEIGHT_W + 1;
 
+  // The registers refuse weights outside 1 to 4
+  localparam int unsigned MAX_WEIGHT = 4;
+
   // ==========================================================================
   // State
   // ==========================================================================
-  logic signed [TURN_BALANCE_W-1:0]                 balance;
-  logic        [    PORTS-1:0][WEIGHT_W-1:0]   weight_used;
-  logic        [    PORTS-1:0][  WAIT_W-1:0]   wait_count;
+  logic signed [TURN_BALANCE_W-1:0]               balance;
+  logic        [         PORTS-1:0][WEIGHT_W-1:0] weight_used;
+  logic        [         PORTS-1:0][  WAIT_W-1:0] wait_count;
 
   // ==========================================================================
   // Interleaved weighted round robin
@@ -53,7 +56,7 @@ module ow_share_arb
     logic [WEIGHT_W-1:0] left;
     steps = '0;
     left  = span;
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < MAX_WEIGHT; i++) begin
       if (left != '0) begin
         steps = steps + 1'b1;
         left  = (left > step) ? (left - step) : '0;
