@@ -385,9 +385,9 @@ channel.
 
 The results of sections 5.1 to 5.3 come from one run of
 ``make test-trn`` (``python3 dv/run.py``, simulator, two at a time on two
-cores) on the present RTL. All 32 tests of the lists ``trn-top`` and
-``trn-read`` passed. Their test times add up to about 451 s, and the longest
-test (``trn_read_train_1``) took 44 s.
+cores) on the present RTL, as ``.ci/run`` runs it. All 33 tests of the lists
+``trn-top`` and ``trn-read`` passed. Their test times add up to about 217 s,
+and the longest test (``trn_block_reset_one_cycle``) took 26 s.
 A run of these lists on Verilator (``python3 dv/run.py --sim verilator``)
 passed on earlier RTL and was not run again on the present RTL.
 
@@ -449,8 +449,8 @@ the accuracy target over 100 skew sets were not measured by these lists.
 
 Of the 13 tests of the lists ``trn-write`` and ``trn-drift`` 12 passed and
 ``trn_track_write`` failed (section 5.5). Their test times add up to about
-774 s, and the longest test, ``trn_train_time`` (a run with the register
-defaults that cannot be shortened), took 119 s.
+300 s, and the longest test, ``trn_train_time`` (a run with the register
+defaults that cannot be shortened), took 45 s.
 
 The figures measured by these lists are listed in the table below, each
 with the test that measured it (``make test-trn``).
