@@ -543,9 +543,10 @@ BIST share, slow return, BIST writes    12.44% to 12.56%        11.5% to 13.5%
 
 The 30 window tests of 20 December passed with the simulator on the RTL of
 that day, and the eight in the table below and top_window_diag_other_window
-also passed with Verilator. The list has grown to 38 tests since, and no run
-of the whole list on the present RTL is given here. The release delays that
-the probes bound are listed in the table below, in cycles after the last
+also passed with Verilator. The whole list, now 38 tests, passed on Verilator
+on the present RTL under ``make coverage``. The release delays that the
+probes bound, taken in the runs of 20 December and not again, are listed in
+the table below, in cycles after the last
 response of the held window's ops. They were the same on both simulators. The
 irq pin showed the end of the run seven cycles after the last response in
 every run that ended on its own, so the forwarding check of those runs applied
