@@ -3,17 +3,19 @@
 // ============================================================================
 
 bind ow_share_req ow_formal_wait u_formal_wait (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .mission_valid  (mission_valid),
-    .mission_refuse (mission_refuse),
-    .local_room     (local_room),
-    .seq_room       (seq_room),
-    .forward_room   (forward_room),
-    .ddr_ready      (ddr_ready),
-    .bist_grant     (bist_grant),
-    .forward_grant  (forward_grant),
-    .local_grant    (local_grant)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mission_valid (mission_valid),
+    .mission_refuse(mission_refuse),
+    .local_room    (local_room),
+    .seq_room      (seq_room),
+    .forward_room  (forward_room),
+    .ddr_ready     (ddr_ready),
+    .bist_grant    (bist_grant),
+    .forward_grant (forward_grant),
+    .local_grant   (local_grant),
+    .ddr_valid     (ddr_valid),
+    .ddr_source    (ddr_source)
 );
 
 bind ow_share ow_formal_route u_formal_route (

@@ -16,11 +16,13 @@ module ow_formal_wait
     input logic             ddr_ready,
     input logic             bist_grant,
     input logic [PORTS-1:0] forward_grant,
-    input logic [PORTS-1:0] local_grant
+    input logic [PORTS-1:0] local_grant,
+    input logic             ddr_valid,
+    input logic [SRC_W-1:0] ddr_source
 );
 
   localparam int unsigned WAIT_BOUND = 12;
-  localparam int unsigned HOLD_AT = 9;
+  localparam int unsigned HOLD_AT = 11;
 
   logic reset_seen;
   bit   armed = 1'b0;
@@ -50,8 +52,10 @@ module ow_formal_wait
         && (mission_refuse[p] ? local_room[p] : (ddr_ready && forward_room));
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !mission_valid[p] || grant) begin
+      if (!rst_n || grant) begin
         wait_count <= '0;
+      end else if (!mission_valid[p]) begin
+        wait_count <= 4'd1;
       end else if (counted && (wait_count != '1)) begin
         wait_count <= wait_count + 1'b1;
       end
@@ -78,6 +82,44 @@ module ow_formal_wait
         mission_refuse[p]
     ))
     else $error("port %0d head lost its room while waiting", p);
+
+    // ========================================================================
+    // Wait to the controller port
+    // ========================================================================
+    // Counted cycles from the cycle after the controller took the port's
+    // previous forwarded fragment, up to and including the cycle in which it
+    // takes the next. A forwarded head that arrives while the port has
+    // nothing forwarded pending starts at one.
+    logic [1:0] in_stage;
+    logic       taken;
+    logic       pending;
+    logic       port_counted;
+    logic [3:0] port_wait;
+    logic [3:0] port_wait_next;
+
+    assign taken = ddr_valid && ddr_ready && (ddr_source == ((p == PORT_TM) ? SRC_TM : SRC_CPU));
+    assign pending = (in_stage != '0) || (mission_valid[p] && !mission_refuse[p]);
+    assign port_counted = ddr_ready && forward_room && ((in_stage != '0) || seq_room[p]);
+    assign port_wait_next = port_wait + 4'(port_counted);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        in_stage  <= '0;
+        port_wait <= 4'd1;
+      end else begin
+        in_stage <= in_stage + 2'(forward_grant[p]) - 2'(taken);
+        if (taken || !pending) begin
+          port_wait <= taken ? 4'd0 : 4'd1;
+        end else if (port_counted && (port_wait != '1)) begin
+          port_wait <= port_wait_next;
+        end
+      end
+    end
+
+    a_port_wait :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
+        taken |-> port_wait_next <= 4'(WAIT_BOUND))
+    else $error("port %0d fragment taken after %0d counted cycles", p, port_wait_next);
   end
 
 endmodule

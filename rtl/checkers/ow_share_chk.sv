@@ -141,7 +141,7 @@ module ow_share_chk
   // Counted cycles a waiting head may see before its grant, and the counted
   // wait at which a head alone holds the BIST back
   localparam int unsigned WAIT_BOUND = 12;
-  localparam int unsigned HOLD_AT = 9;
+  localparam int unsigned HOLD_AT = 11;
 
   // ==========================================================================
   // Controller handshakes

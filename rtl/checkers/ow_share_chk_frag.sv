@@ -44,7 +44,6 @@ module ow_share_chk_frag
     end
   end
 
-  localparam int unsigned FRAGMENT_REST_MAX = 256 - FRAGMENT_BEATS;
   localparam int signed BALANCE_MIN = 1 - 256;
   localparam int signed BALANCE_MAX = 3;
 
@@ -87,10 +86,10 @@ module ow_share_chk_frag
         head_grant[c] |-> head_valid[c])
     else $error("channel %0d granted with no fragment head", c);
 
-    a_rest_bound :
+    a_rest_step :
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)
-        head_valid[c] |-> 32'(head_rest[c]) <= FRAGMENT_REST_MAX)
-    else $error("channel %0d fragment rest %0d", c, head_rest[c]);
+        advanced |-> 32'(head_rest[c]) + 32'(head[c].len) + 1 == 32'(rest_q))
+    else $error("channel %0d fragment rest went from %0d to %0d", c, rest_q, head_rest[c]);
 
     a_last_no_rest :
     assert property (@(posedge clk) disable iff (!rst_n || reset_seen || !armed)

@@ -17,12 +17,30 @@ module ow_share_arb
     input  logic [PORTS-1:0] mission_counted,
     input  logic [PORTS-1:0] mission_request,
     output logic             bist_grant,
-    output logic [PORTS-1:0] mission_grant
+    output logic [PORTS-1:0] mission_grant,
+
+    // Controller stage: requests held, and per port whether one of its
+    // fragments is held, whether the controller takes one this cycle, and
+    // whether the cycle counts toward the wait to the controller port
+    input logic [STAGE_COUNT_W-1:0] stage_count,
+    input logic [        PORTS-1:0] port_held,
+    input logic [        PORTS-1:0] port_taken,
+    input logic [        PORTS-1:0] port_forward,
+    input logic [        PORTS-1:0] port_counted
 );
 
-  // A head holds the BIST back once its counted wait and the grants ahead of
-  // it reach this sum, two counted cycles inside the specification's bound
-  localparam int unsigned HOLD_AT = 9;
+  // A head holds the BIST back once its counted wait and the grants ahead
+  // of it reach GRANT_HOLD_AT, so it is granted by its twelfth counted
+  // cycle. A refused head does so one cycle earlier, because it also counts
+  // cycles without the controller's ready, in which BIST grants can fill
+  // the stage it needs if a commit or a mode change forwards it. A
+  // forwarded head with none of its port's fragments in the stage also
+  // holds it back once its wait to the controller port, the grants ahead
+  // and the requests in the stage reach PORT_HOLD_AT, so the controller
+  // takes it by the twelfth counted cycle of that wait.
+  localparam int unsigned GRANT_HOLD_AT = 11;
+  localparam int unsigned REFUSED_HOLD_AT = 10;
+  localparam int unsigned PORT_HOLD_AT = 11;
   localparam int unsigned WAIT_W = 4;
   localparam int unsigned SUM_W = WAIT_W + 1;
   localparam int unsigned TURN_BALANCE_W = WEIGHT_W + 1;
@@ -36,6 +54,7 @@ module ow_share_arb
   logic signed [TURN_BALANCE_W-1:0]               balance;
   logic        [         PORTS-1:0][WEIGHT_W-1:0] weight_used;
   logic        [         PORTS-1:0][  WAIT_W-1:0] wait_count;
+  logic        [         PORTS-1:0][  WAIT_W-1:0] port_wait;
 
   // ==========================================================================
   // Interleaved weighted round robin
@@ -45,7 +64,7 @@ module ow_share_arb
   // moves the balance by the other port's weight, so the grants follow the
   // weight ratio with the ports interleaved, and the balance stays within
   // the CPU's weight above zero and the traffic manager's below.
-  logic first;
+  logic                                           first;
 
   assign first = (balance > 0) ? 1'(PORT_CPU) : 1'(PORT_TM);
 
@@ -81,20 +100,58 @@ module ow_share_arb
   // ==========================================================================
   // Every BIST grant and every grant ahead can cost a waiting head one
   // counted cycle, either at once or as a later cycle in which the
-  // controller stage drains.
-  logic [PORTS-1:0] hold;
+  // controller stage drains. A head that arrives at a port with no head
+  // starts at one counted cycle, because its burst's address handshake
+  // comes two cycles before it. Likewise the wait to the controller port
+  // starts in the cycle after the controller takes the port's previous
+  // fragment, or at one when the port has no forwarded fragment pending.
+  logic [        PORTS-1:0] hold;
+  logic [        PORTS-1:0] due;
+  logic [        PORTS-1:0] local_due;
+  logic [STAGE_COUNT_W-1:0] stage_cost;
+
+  // A grant into an empty stage reaches the controller a cycle later, so
+  // the stage costs a counted cycle even when it is empty
+  assign stage_cost = (stage_count == '0) ? STAGE_COUNT_W'(1) : stage_count;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_hold
-    logic [SUM_W-1:0] slack_used;
+    logic             port_pending;
+    logic [SUM_W-1:0] grant_slack_used;
+    logic [SUM_W-1:0] grant_hold_at;
+    logic [SUM_W-1:0] port_slack_used;
+    logic             grant_hold;
+    logic             port_hold;
 
-    assign slack_used = SUM_W'(wait_count[p]) + SUM_W'(ahead[p]);
-    assign hold[p]    = mission_eligible[p] && (slack_used >= SUM_W'(HOLD_AT));
+    assign grant_slack_used = SUM_W'(wait_count[p]) + SUM_W'(ahead[p]);
+    assign grant_hold_at = port_forward[p] ? SUM_W'(GRANT_HOLD_AT) : SUM_W'(REFUSED_HOLD_AT);
+    assign grant_hold = grant_slack_used >= grant_hold_at;
+    assign port_slack_used = SUM_W'(port_wait[p]) + SUM_W'(ahead[p]) + SUM_W'(stage_cost);
+    assign port_hold = port_forward[p] && !port_held[p]
+        && (port_slack_used >= SUM_W'(PORT_HOLD_AT));
+    assign hold[p] = mission_eligible[p] && (grant_hold || port_hold);
+    assign due[p] = mission_eligible[p] && grant_hold;
+    assign local_due[p] = due[p] && !port_forward[p];
+    assign port_pending = port_held[p] || port_forward[p];
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !mission_valid[p] || mission_grant[p]) begin
+      if (!rst_n || mission_grant[p]) begin
         wait_count[p] <= '0;
+      end else if (!mission_valid[p]) begin
+        wait_count[p] <= WAIT_W'(1);
       end else if (mission_counted[p] && (wait_count[p] != '1)) begin
         wait_count[p] <= wait_count[p] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        port_wait[p] <= WAIT_W'(1);
+      end else if (port_taken[p]) begin
+        port_wait[p] <= '0;
+      end else if (!port_pending) begin
+        port_wait[p] <= WAIT_W'(1);
+      end else if (port_counted[p] && (port_wait[p] != '1)) begin
+        port_wait[p] <= port_wait[p] + 1'b1;
       end
     end
   end
@@ -104,10 +161,18 @@ module ow_share_arb
   // ==========================================================================
   logic pick;
   logic pick_valid;
+  logic second_due;
+
+  // A refused head at its deadline takes its local answer ahead of the port
+  // going first, unless that port's head holds the BIST back. A refused
+  // head counts cycles without the controller's ready, in which the other
+  // port's grants can fill the stage that it needs once a commit or a mode
+  // change forwards it.
+  assign second_due = mission_request[!first] && local_due[!first];
 
   assign bist_grant = bist_request && !(|hold);
   assign pick_valid = (|mission_request) && !bist_grant;
-  assign pick       = mission_request[first] ? first : !first;
+  assign pick       = (mission_request[first] && !(second_due && !hold[first])) ? first : !first;
 
   always_comb begin
     mission_grant = '0;

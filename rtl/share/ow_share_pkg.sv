@@ -20,9 +20,11 @@ package ow_share_pkg;
   localparam int unsigned WORDER_COUNT_W = $clog2(WORDER_DEPTH + 1);
   localparam int unsigned DISPOSE_COUNT_W = $clog2(DISPOSE_DEPTH + 1);
   localparam int unsigned BIST_W_COUNT_W = $clog2(BIST_W_DEPTH + 1);
+  // Requests held in the two-slot controller stage of a channel
+  localparam int unsigned STAGE_COUNT_W = 2;
 
   // Mission bursts are cut into fragments of this many beats
-  localparam int unsigned FRAGMENT_BEATS = 2;
+  localparam int unsigned FRAGMENT_BEATS = 1;
   localparam int unsigned BURST_BEATS_W = 9;
   localparam int unsigned PAGE_OFFSET_W = 12;
   localparam int unsigned BALANCE_W = BURST_BEATS_W + 1;

@@ -44,11 +44,18 @@ module ow_share_req
   // ==========================================================================
   // Eligibility
   // ==========================================================================
-  logic             out_room;
-  logic [PORTS-1:0] mission_request;
-  logic [PORTS-1:0] mission_grant;
-  logic [PORTS-1:0] mission_eligible;
-  logic [PORTS-1:0] mission_counted;
+  logic                     out_room;
+  logic [        PORTS-1:0] mission_request;
+  logic [        PORTS-1:0] mission_grant;
+  logic [        PORTS-1:0] mission_eligible;
+  logic [        PORTS-1:0] mission_counted;
+
+  // Controller stage seen by the arbiter
+  logic [STAGE_COUNT_W-1:0] stage_count;
+  logic [        PORTS-1:0] port_held;
+  logic [        PORTS-1:0] port_taken;
+  logic [        PORTS-1:0] port_forward;
+  logic [        PORTS-1:0] port_counted;
 
   assign bist_request = bist_valid && bist_allowed && bist_room && out_room;
   assign stage_room   = out_room;
@@ -74,7 +81,12 @@ module ow_share_req
       .mission_counted (mission_counted),
       .mission_request (mission_request),
       .bist_grant      (bist_grant),
-      .mission_grant   (mission_grant)
+      .mission_grant   (mission_grant),
+      .stage_count     (stage_count),
+      .port_held       (port_held),
+      .port_taken      (port_taken),
+      .port_forward    (port_forward),
+      .port_counted    (port_counted)
   );
 
   // ==========================================================================
@@ -135,6 +147,35 @@ module ow_share_req
       .out_ready(ddr_ready),
       .out_data (ddr_req)
   );
+
+  // ==========================================================================
+  // Stage contents
+  // ==========================================================================
+  // The main slot drives the controller and the skid slot is full while the
+  // stage refuses input. Each port counts its own fragments in the stage,
+  // known by the source field of the controller ID.
+  logic [SRC_W-1:0] ddr_source;
+
+  assign ddr_source  = ddr_req.id[DDR_ID_W-1-:SRC_W];
+  assign stage_count = STAGE_COUNT_W'(ddr_valid) + STAGE_COUNT_W'(!out_room);
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_stage
+    logic [STAGE_COUNT_W-1:0] held_count;
+
+    assign port_taken[p] = ddr_valid && ddr_ready
+        && (ddr_source == ((p == PORT_TM) ? SRC_TM : SRC_CPU));
+    assign port_held[p] = held_count != '0;
+    assign port_forward[p] = mission_valid[p] && !mission_refuse[p];
+    assign port_counted[p] = ddr_ready && forward_room && (port_held[p] || seq_room[p]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_count <= '0;
+      end else begin
+        held_count <= held_count + STAGE_COUNT_W'(forward_grant[p]) - STAGE_COUNT_W'(port_taken[p]);
+      end
+    end
+  end
 
   // The fragment position matters to the trackers only
   logic [PORTS-1:0] unused_last_fragment;
