@@ -120,7 +120,7 @@ mutants:
 # cover. The wait bound with windows and BIST grants takes longer than the
 # rest together, so it has a target of its own outside ci (formal/README.rst).
 FORMAL_RUNS           := tracker:ids4,ids8 tracker_watch:read,write \
-                         wait_arb:read,write,read_mixed,write_mixed wait: route: \
+                         wait_arb:read,write,read_mixed,write_mixed,read_flip,write_flip wait: route: \
                          route_merge:read_state,read_inside,read_order,write_state,write_inside,write_order \
                          firewall: bucket:prove,pdr
 FORMAL_TIMEOUT        := 900
