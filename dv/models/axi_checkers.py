@@ -32,7 +32,7 @@ WAIT_BOUND = 12
 WRITE_ORDER_DEPTH = 16
 ID_OUTSTANDING_LIMIT = 63
 MODE_SETTLE = 2
-FRAGMENT_BEATS = 2
+FRAGMENT_BEATS = 1
 REFUSED = "refused"
 
 ADDRESS_FIELDS = ("addr", "len", "size", "burst", "lock", "cache", "prot", "qos")
@@ -736,19 +736,31 @@ class WaitMonitor:
     neither end can be seen at the ports, so its fill count is read from the
     block (order_count). The head wait also leaves out cycles in which 63
     fragments of the head's ID and channel have reached the controller
-    without their answer, a count that never exceeds the port's own. Attach
-    it before the mission port checkers, so it sees the W beats taken before
-    this cycle.
+    without their answer, a count that never exceeds the port's own. A
+    refused fragment counts only cycles in which the port's local responder
+    of the channel has room, and the ports do not show which fragments the
+    firewall will refuse, so the port wait leaves out the cycles in which
+    that responder is full, read from the block (local_room). The head wait
+    judges forwarded fragments only and keeps them. A fragment refused while
+    it waits and forwarded after a window commit or a mode change starts its
+    wait again at that change, and the ports do not show which heads the
+    change turned, so the head wait of every fragment starts again in the
+    cycle after a commit pulse or a change between offline and the other
+    modes (restart). Attach it before the mission port checkers, so it sees
+    the W beats taken before this cycle.
     """
 
     def __init__(self, sampler, port_checkers, forward=None, ddr_prefix="ddr_axi", bound=WAIT_BOUND,
-                 order_count=None):
+                 order_count=None, local_room=None, restart=()):
         self.sampler = sampler
         self.checkers = port_checkers
         self.forward = forward
         self.ddr = sampler.port(ddr_prefix)
         self.bound = bound
         self.order_count = order_count
+        self.local_room = local_room
+        self.restart = restart
+        self.restart_seen = None
         keys = [(c.name, kind) for c in port_checkers for kind in ("ar", "aw")]
         self.count = dict.fromkeys(keys, 0)
         self.longest = dict.fromkeys(keys, 0)
@@ -775,13 +787,16 @@ class WaitMonitor:
             return
         ddr = self.ddr
         owing = sample(self.order_count)
-        for checker in self.checkers:
+        rooms = {kind: sample(signal) for kind, signal in (self.local_room or {}).items()}
+        for number, checker in enumerate(self.checkers):
             port = checker.port
             for kind in ("ar", "aw"):
                 key = (checker.name, kind)
                 if port.valid[kind] == 1 and self.ahead[key] is None:
                     self.ahead[key] = self._fragments_ahead(checker.name, kind)
                 counts = ddr.ready[kind] == 1
+                if rooms.get(kind) is not None:
+                    counts = counts and bool((rooms[kind] >> number) & 1)
                 if kind == "aw":
                     counts = counts and self._first_w_at_port(checker) and owing < WRITE_ORDER_DEPTH
                 if self.ahead[key]:
@@ -803,6 +818,11 @@ class WaitMonitor:
 
         if self.forward is not None:
             self._head_wait(sampler, owing)
+            seen = tuple(sample(signal) for signal in self.restart)
+            if self.restart and self.restart_seen is not None and (seen[0] or seen[1:] != self.restart_seen[1:]):
+                for key in self.head_count:
+                    self.head_count[key] = 0
+            self.restart_seen = seen
 
     def _fragments_ahead(self, port, kind):
         """Fragments that earlier bursts of several fragments still have to send, less one."""
@@ -1004,7 +1024,9 @@ class MissionBench:
         self.ports = {prefix: MissionPortChecker(self.sampler, prefix) for prefix in prefixes}
         self.forward = ForwardChecker(self.sampler, list(self.ports.values()))
         self.wait = WaitMonitor(self.sampler, list(self.ports.values()), self.forward,
-                                order_count=dut.u_share.u_worder.order_count)
+                                order_count=dut.u_share.u_worder.order_count,
+                                local_room={"ar": dut.u_share.r_local_room, "aw": dut.u_share.b_local_room},
+                                restart=(dut.cfg.window_commit, dut.u_share.offline))
         self.sampler.attach(self.wait)
         for checker in self.ports.values():
             self.sampler.attach(checker)

@@ -32,7 +32,7 @@ WRITE_IDS = 64
 WAIT_BOUND = 12
 ERR_STRAY = 7
 WATCHDOG_NS = 5000
-FRAGMENT_BEATS = 2
+FRAGMENT_BEATS = 1
 
 RESET_LOW = [
     "tm_axi_awready", "tm_axi_wready", "tm_axi_arready", "tm_axi_bvalid", "tm_axi_rvalid",
@@ -65,9 +65,9 @@ class TestFailure(Exception):
 def fragments(request):
     """Fragments of a mission burst as the controller must see them.
 
-    An unlocked INCR burst of more than two beats is cut into two-beat
-    fragments, the last of one or two. Fragment k after the first starts at
-    the burst address aligned down to the beat size plus 2k beats.
+    An unlocked INCR burst of more than one beat is cut into one-beat
+    fragments. Fragment k after the first starts at the burst address aligned
+    down to the beat size plus k beats.
     """
     beats = request["len"] + 1
     if request["burst"] != INCR or request.get("lock") or beats <= FRAGMENT_BEATS:
@@ -116,6 +116,7 @@ class Master:
         self.ids = list(range(16))
         self.w_delay = 0
         self.short = False
+        self.burst_types = [FIXED, INCR, INCR, WRAP]
         self.ready_rate = 0.8
         self.w_rate = 0.9
         self.read_script = []
@@ -146,7 +147,7 @@ class Master:
             self.sig[name].value = 0
 
     def new_request(self):
-        burst = self.rng.choice([FIXED, INCR, INCR, WRAP])
+        burst = self.rng.choice(self.burst_types)
         draw = self.rng.random()
         if self.short:
             length = self.rng.choice([0, 0, 1]) if burst != WRAP else 1
@@ -849,8 +850,10 @@ class Env:
 # Hold-back reference model
 # -----------------------------------------------------------------------------
 CHANNELS = ("ar", "aw")
-HOLD_LIMIT = 9
-WAIT_MARGIN = 10
+HOLD_LIMIT = 11
+DEADLINE = 10
+GRANT_BY = 12
+PORT_WAIT_BOUND = 12
 TOKEN = 256
 ID_LIMIT = 63
 LOCAL_ANSWERS = 4
@@ -883,7 +886,9 @@ class HoldBackChannel:
     def __init__(self):
         self.queue = [deque(), deque()]
         self.last_grant = [None, None]
-        self.counted = [0, 0]
+        self.counted = [1, 1]
+        self.in_stage = [0, 0]
+        self.port_wait = [1, 1]
         self.balance = 0
         self.bist_stage = 0
         self.granted = deque()
@@ -893,7 +898,9 @@ class HoldBackChannel:
         self.local_grants = [0, 0]
         self.local_last = [0, 0]
         self.answers = [0, 0]
+        self.merging = [0, 0]
         self.bursts = [{}, {}]
+        self.read_beat = [{}, {}]
         self.outstanding = [{}, {}]
         self.run = 0
 
@@ -920,9 +927,11 @@ class HoldBack:
         self.figures = self.all_figures.setdefault((mode, phase), {
             "run": {channel: 0 for channel in CHANNELS},
             "wait": {(channel, port): 0 for channel in CHANNELS for port in range(2)},
+            "port_wait": {(channel, port): 0 for channel in CHANNELS for port in range(2)},
             "moved": {channel: 0 for channel in CHANNELS},
             "bist_grants": 0, "grants_past_head": 0, "refusals_judged": 0, "held_back": 0,
-            "held_by_ahead": 0, "turns_judged": 0, "probe_decided": 0, "heads_held": 0,
+            "held_by_ahead": 0, "held_by_port_wait": 0, "turns_judged": 0, "probe_decided": 0,
+            "heads_held": 0, "deadline_grants": 0,
             "worder_full": 0, "worder_peak": 0, "weight_changes": 0, "cycles": 0,
         })
 
@@ -959,8 +968,8 @@ class HoldBack:
                     port[channel] = {field: value(sig[channel + field]) for field in
                                      ["id", "addr", "len", "size", "burst", "lock"]}
             port["r"] = None
-            if value(sig["rvalid"]) and value(sig["rready"]) and value(sig["rlast"]):
-                port["r"] = value(sig["rid"])
+            if value(sig["rvalid"]) and value(sig["rready"]):
+                port["r"] = (value(sig["rid"]), value(sig["rlast"]))
             port["b"] = value(sig["bid"]) if value(sig["bvalid"]) and value(sig["bready"]) \
                 else None
             now["ports"].append(port)
@@ -979,10 +988,16 @@ class HoldBack:
         self.figures["cycles"] += 1
         answered = {channel: [0, 0] for channel in CHANNELS}
         for port, signals in enumerate(now["ports"]):
-            for channel, key in (("ar", "r"), ("aw", "b")):
-                bursts = self.channels[channel].bursts[port].get(signals[key])
+            state = self.channels["ar"]
+            if signals["r"] is not None:
+                ident = signals["r"][0]
+                bursts = state.bursts[port].get(ident)
                 if bursts:
-                    answered[channel][port] = bursts[0]
+                    beat = state.read_beat[port].get(ident, 0)
+                    answered["ar"][port] = int(beat + 1 in bursts[0]["ends"])
+            bursts = self.channels["aw"].bursts[port].get(signals["b"])
+            if bursts:
+                answered["aw"][port] = len(bursts[0]["ends"])
 
         for channel in CHANNELS:
             state = self.channels[channel]
@@ -991,6 +1006,7 @@ class HoldBack:
                      for port in range(2)]
             granted = [(now[channel]["grant"] >> port) & 1 for port in range(2)]
             self.check_rule(state, channel, now, heads, granted, bist, staged)
+            self.follow_port_waits(state, channel, now, heads)
             self.take_grants(state, channel, now, heads, granted, bist)
         self.take_handshakes(now, answered)
         if now["weights"] != self.weights:
@@ -1051,7 +1067,7 @@ class HoldBack:
         full = False
         if self.mode == MODE_OFFLINE:
             most = state.local_grants[port] - state.answers[port]
-            least = most - state.local_last[port] - answered
+            least = most - state.local_last[port] - answered - state.merging[port]
             full = True if least >= LOCAL_ANSWERS else (False if most < LOCAL_ANSWERS else None)
         blocked = either(at_limit, full)
         probe = bool((signals["waiting"] >> port) & 1)
@@ -1068,23 +1084,51 @@ class HoldBack:
         if not eligible:
             self.figures["heads_held"] += 1
         return {"fragment": fragment, "eligible": eligible,
+                "refused": self.mode == MODE_OFFLINE,
                 "ahead": grants_ahead(state.balance, port, self.weights)}
 
     # -------------------------------------------------------------------------
     # Rule checks
     # -------------------------------------------------------------------------
+    # Second sum of the hold-back rule, for a forwarded head with no fragment of
+    # its port in the controller stage. An empty stage counts as one request.
+    def port_sum(self, state, port, head):
+        if self.mode == MODE_OFFLINE or state.in_stage[port]:
+            return None
+        return state.port_wait[port] + head["ahead"] + max(state.stage_used, 1)
+
+    # First sum of the hold-back rule. A refused head reaches it a cycle early,
+    # and is then at its deadline.
+    def wait_limit(self, head):
+        return DEADLINE if head["refused"] else HOLD_LIMIT
+
+    def at_deadline(self, state, port, head):
+        return head["refused"] and state.counted[port] + head["ahead"] >= DEADLINE
+
     def check_rule(self, state, channel, now, heads, granted, bist, staged):
         cycle = now["cycle"]
         label = channel.upper()
         figures = self.figures
         waiting = [port for port in range(2) if heads[port] and heads[port]["eligible"]]
-        blocking = [port for port in waiting
-                    if state.counted[port] + heads[port]["ahead"] >= HOLD_LIMIT]
+        by_wait = [port for port in waiting
+                   if state.counted[port] + heads[port]["ahead"] >= self.wait_limit(heads[port])]
+        by_port = []
+        for port in waiting:
+            total = self.port_sum(state, port, heads[port])
+            if total is not None and total >= HOLD_LIMIT:
+                by_port.append(port)
+        blocking = sorted(set(by_wait) | set(by_port))
         room = state.stage_used < CONTROLLER_SLOTS
         if channel == "aw":
             room = room and now["worder_room"]
-        asks = [port in waiting and (self.mode == MODE_OFFLINE or room) for port in range(2)]
+        asks = [port in waiting and (heads[port]["refused"] or room) for port in range(2)]
         first = 0 if state.balance <= 0 else 1
+        # A refused head at its deadline goes before the port that goes first,
+        # unless that port's head blocks the BIST
+        second = 1 - first
+        overtakes = asks[second] and self.at_deadline(state, second, heads[second]) \
+            and first not in blocking
+        leader = second if overtakes else first
 
         # Write-order queue against the writes owing W beats. The unit can free a
         # slot before the controller takes the last beat, so more than 16 writes
@@ -1107,9 +1151,17 @@ class HoldBack:
         if (bist or (any(granted) and self.mode != MODE_OFFLINE)) and not room:
             self.env.fail(f"{label} granted in cycle {cycle} with {state.stage_used} requests "
                           f"in the controller stage and write-order room {now['worder_room']}")
-        if granted[1 - first] and asks[first]:
-            self.env.fail(f"{label} granted {PORTS[1 - first]} in cycle {cycle} at balance "
-                          f"{state.balance}, where {PORTS[first]} goes first and asks")
+        if granted[1 - leader] and asks[leader]:
+            if overtakes:
+                self.env.fail(f"{label} granted {PORTS[first]} in cycle {cycle} at balance "
+                              f"{state.balance}, where the refused {PORTS[second]} head is at "
+                              f"its deadline with {state.counted[second]} counted cycles and "
+                              f"{heads[second]['ahead']} grants ahead")
+            else:
+                self.env.fail(f"{label} granted {PORTS[1 - first]} in cycle {cycle} at balance "
+                              f"{state.balance}, where {PORTS[first]} goes first and asks")
+        if overtakes and granted[second] and asks[first]:
+            figures["deadline_grants"] += 1
         if any(granted) and all(asks):
             figures["turns_judged"] += 1
         if not bist and not any(granted) and any(asks):
@@ -1122,8 +1174,10 @@ class HoldBack:
                 figures["grants_past_head"] += 1
             for port in blocking:
                 self.env.fail(f"BIST {label} granted in cycle {cycle} past the {PORTS[port]} "
-                              f"head with {state.counted[port]} counted cycles and "
-                              f"{heads[port]['ahead']} grants ahead")
+                              f"head with {state.counted[port]} counted cycles, "
+                              f"{state.port_wait[port]} cycles of wait to the controller "
+                              f"port, {heads[port]['ahead']} grants ahead and "
+                              f"{state.stage_used} requests in the controller stage")
 
         # No refusal while the BIST may be granted and no head blocks it
         may = staged > 0 and room
@@ -1133,12 +1187,16 @@ class HoldBack:
             may = may and now["level"] >= (TOKEN if channel == "ar" else 2 * TOKEN)
         if may and blocking:
             figures["held_back"] += 1
-            if all(state.counted[port] < HOLD_LIMIT for port in blocking):
+            if not by_wait:
+                figures["held_by_port_wait"] += 1
+            elif all(state.counted[port] < self.wait_limit(heads[port]) for port in by_wait):
                 figures["held_by_ahead"] += 1
         elif may:
             figures["refusals_judged"] += 1
             if not bist:
-                below = ", ".join(f"{PORTS[port]} {state.counted[port]} counted and "
+                below = ", ".join(f"{PORTS[port]} {state.counted[port]} counted, "
+                                  f"{state.port_wait[port]} to the controller port, "
+                                  f"{state.in_stage[port]} in the stage and "
                                   f"{heads[port]['ahead']} ahead" for port in waiting)
                 self.env.fail(f"BIST {label} refused in cycle {cycle} with "
                               f"{state.stage_used} requests in the controller stage, balance "
@@ -1178,6 +1236,13 @@ class HoldBack:
         if signals["valid"] and signals["ready"]:
             state.last_take = cycle
             state.stage_used -= 1
+            if signals["source"] in PORT_SOURCE:
+                taken = PORT_SOURCE.index(signals["source"])
+                if not state.in_stage[taken]:
+                    self.env.fail(f"{label} request of {PORTS[taken]} taken by the controller "
+                                  f"in cycle {cycle} with none of that port in the stage")
+                else:
+                    state.in_stage[taken] -= 1
         if channel == "aw" and now["w_taken"]:
             if not self.write_order:
                 self.env.fail(f"W beat at the controller in cycle {cycle} with no write granted")
@@ -1194,14 +1259,14 @@ class HoldBack:
             head = heads[port]
             state.local_last[port] = 0
             if not granted[port]:
-                if head is not None and head["eligible"] and counts:
+                # A cycle with no head counts as the first of the next head's wait
+                if head is None:
+                    state.counted[port] = 1
+                elif head["eligible"] and counts:
                     state.counted[port] += 1
-                    if state.counted[port] == WAIT_MARGIN:
+                    if state.counted[port] == GRANT_BY:
                         self.env.fail(f"{label} head of {PORTS[port]} not granted by its "
-                                      f"{WAIT_MARGIN}th counted cycle, cycle {cycle}")
-                    if state.counted[port] == WAIT_BOUND:
-                        self.env.fail(f"{label} head of {PORTS[port]} reached {WAIT_BOUND} "
-                                      f"counted cycles in cycle {cycle}")
+                                      f"{GRANT_BY}th counted cycle, cycle {cycle}")
                 continue
             if head is None:
                 self.env.fail(f"{label} grant of {PORTS[port]} in cycle {cycle} with no head")
@@ -1221,16 +1286,49 @@ class HoldBack:
             if forwarded:
                 state.granted.append((PORT_SOURCE[port], cycle))
                 state.stage_used += 1
+                state.in_stage[port] += 1
                 if channel == "aw":
                     self.write_order.append([PORT_SOURCE[port], head["fragment"]["beats"]])
             else:
                 state.local_grants[port] += 1
                 state.local_last[port] = 1
+                if channel == "aw" and not head["fragment"]["last"]:
+                    state.merging[port] += 1
         if bist:
             state.granted.append((SRC_BIST, cycle))
             state.stage_used += 1
             if channel == "aw":
                 self.write_order.append([SRC_BIST, 1])
+
+    # Wait to the controller port of the oldest forwarded fragment of each port
+    # not yet taken. It restarts from zero after each take, and from one when
+    # the port had nothing waiting or in the stage in the cycle before.
+    def follow_port_waits(self, state, channel, now, heads):
+        if self.mode == MODE_OFFLINE:
+            return
+        signals = now[channel]
+        cycle = now["cycle"]
+        counts = int(bool(signals["ready"] and (channel == "ar" or now["worder_room"])))
+        taken = None
+        if signals["valid"] and signals["ready"] and signals["source"] in PORT_SOURCE:
+            taken = PORT_SOURCE.index(signals["source"])
+        for port in range(2):
+            head = heads[port]
+            if port == taken:
+                total = state.port_wait[port] + counts
+                key = (channel, port)
+                self.figures["port_wait"][key] = max(self.figures["port_wait"][key], total)
+                if total > PORT_WAIT_BOUND:
+                    self.env.fail(f"{channel.upper()} fragment of {PORTS[port]} taken by the "
+                                  f"controller in cycle {cycle} after {total} counted cycles "
+                                  "of its wait to the controller port")
+                state.port_wait[port] = 0
+            elif state.in_stage[port]:
+                state.port_wait[port] += counts
+            elif head is not None:
+                state.port_wait[port] += counts if head["eligible"] else 0
+            else:
+                state.port_wait[port] = 1
 
     # PORT_WEIGHT reaches the arbiter in the cycle after it changes. The cycle of
     # the change still runs on the weights before it, and the balance that its
@@ -1254,25 +1352,34 @@ class HoldBack:
                 self.write_beats[port].append(cycle)
             for channel, key in (("ar", "r"), ("aw", "b")):
                 state = self.channels[channel]
-                ident = signals[key]
-                if answered[channel][port]:
-                    state.bursts[port][ident].popleft()
-                    state.outstanding[port][ident] -= answered[channel][port]
-                    if self.mode == MODE_OFFLINE:
-                        state.answers[port] += answered[channel][port]
+                ident, last = signals[key], True
+                if channel == "ar":
+                    ident, last = signals[key] if signals[key] is not None else (None, False)
+                if self.mode == MODE_OFFLINE:
+                    state.answers[port] += answered[channel][port]
+                    if channel == "aw" and answered[channel][port]:
+                        state.merging[port] -= answered[channel][port] - 1
+                if ident is not None and state.bursts[port].get(ident):
+                    if channel == "ar":
+                        state.read_beat[port][ident] = state.read_beat[port].get(ident, 0) + 1
+                    if last:
+                        burst = state.bursts[port][ident].popleft()
+                        state.outstanding[port][ident] -= len(burst["ends"])
+                        state.read_beat[port][ident] = 0
                 request = signals[channel]
                 if request is None:
                     continue
                 pieces = fragments(request)
                 for piece in pieces:
                     fragment = {"handshake": cycle, "id": request["id"],
-                                "beats": piece["len"] + 1}
+                                "beats": piece["len"] + 1, "last": piece["last"]}
                     if channel == "aw":
                         fragment["first_beat"] = self.write_base[port] + piece["first"]
                     state.queue[port].append(fragment)
                 if channel == "aw":
                     self.write_base[port] += request["len"] + 1
-                state.bursts[port].setdefault(request["id"], deque()).append(len(pieces))
+                ends = [piece["first"] + piece["len"] + 1 for piece in pieces]
+                state.bursts[port].setdefault(request["id"], deque()).append({"ends": ends})
                 state.outstanding[port][request["id"]] = \
                     state.outstanding[port].get(request["id"], 0) + len(pieces)
 
@@ -1281,13 +1388,18 @@ class HoldBack:
             name = f"{MODE_NAMES[mode]} {phase}"
             self.dut._log.info("%s: %s, %d cycles, %d BIST grants, %d of them past a waiting "
                                "head, %d cycles judged for refusal, %d held back (%d of them "
-                               "by grants ahead), %d mission grants judged for turn, %d head "
-                               "cycles held by the ID limit or a full local responder, %d head "
-                               "cycles decided by the probe", label, name, figures["cycles"],
+                               "by grants ahead, %d by the wait to the controller port alone), "
+                               "%d mission grants judged for turn, %d head cycles held by the "
+                               "ID limit or a full local responder, %d head cycles decided by "
+                               "the probe", label, name, figures["cycles"],
                                figures["bist_grants"], figures["grants_past_head"],
                                figures["refusals_judged"], figures["held_back"],
-                               figures["held_by_ahead"], figures["turns_judged"],
-                               figures["heads_held"], figures["probe_decided"])
+                               figures["held_by_ahead"], figures["held_by_port_wait"],
+                               figures["turns_judged"], figures["heads_held"],
+                               figures["probe_decided"])
+            self.dut._log.info("%s: %s, %d mission grants to a refused head at its deadline "
+                               "ahead of the port that goes first", label, name,
+                               figures["deadline_grants"])
             self.dut._log.info("%s: %s, write-order queue full in %d cycles, at most %d "
                                "writes owing W beats", label, name, figures["worder_full"],
                                figures["worder_peak"])
@@ -1301,9 +1413,11 @@ class HoldBack:
                                    "head: %d", label, name, channel.upper(),
                                    figures["run"][channel])
                 for port in range(2):
-                    self.dut._log.info("%s: %s, longest %s wait of %s: %d counted cycles",
-                                       label, name, channel.upper(), PORTS[port],
-                                       figures["wait"][(channel, port)])
+                    self.dut._log.info("%s: %s, longest %s wait of %s: %d counted cycles, "
+                                       "%d to the controller port", label, name,
+                                       channel.upper(), PORTS[port],
+                                       figures["wait"][(channel, port)],
+                                       figures["port_wait"][(channel, port)])
 
 
 class HoldBackEnv(Env):
@@ -1386,13 +1500,20 @@ async def pass_through(dut):
 
 @cocotb.test()
 async def offline_drain(dut):
-    """Switch to offline with mission transactions in flight."""
+    """Switch to offline with mission transactions in flight.
+
+    The ports send FIXED and WRAP bursts only. These are not cut into
+    fragments, so the controller returns several beats of one burst and a
+    refused read gets a local answer of several beats, and the two must be
+    seen interleaved at each port while the reads of the online phase drain.
+    """
     env = Env(dut, seed=12)
     await env.start()
     env.ctrl.latency = (60, 120)
     for master in env.masters:
         master.read_rate = 0.08
         master.write_rate = 0.08
+        master.burst_types = [FIXED, WRAP]
     await env.run(300)
     if env.ctrl.outstanding_mission == 0:
         env.fail("no mission transaction in flight at the mode switch")
@@ -1789,20 +1910,36 @@ async def grant_hold_back(dut):
     """BIST and mission grants against a reference of the arbitration rule, cycle by cycle.
 
     Offline, and online with no window at share 255, both ports saturate AR and
-    AW with one- and two-beat bursts, the BIST always offers a read and a write
-    and the controller's ready toggles at random. Each mode runs four fixed
-    weight pairs, then PORT_WEIGHT changed at random cycles, then the
-    controller's W ready held low for long stretches so that the write-order
-    queue fills. The model follows the heads, their counted cycles and the
-    balance from the ports and the grant probes. The BIST grant is read from
-    the BIST port, where the ready of the two-slot stage rises in the cycle
-    after each grant, and is checked against the order and timing of the
-    requests at the controller port.
+    AW with one- and two-beat bursts, the two-beat INCR bursts going out as two
+    one-beat fragments, the BIST always offers a read and a write and the
+    controller's ready toggles at random. Each mode runs four fixed weight
+    pairs, then PORT_WEIGHT changed at random cycles, then the controller's W
+    ready held low for long stretches so that the write-order queue fills. The
+    model follows the heads, their counted cycles, the balance, the requests in
+    the controller stage and each port's wait to the controller port from the
+    ports and the grant probes. A head that arrives after a cycle in which its
+    port had no head starts its counted wait at one, and one that arrives in
+    the cycle after its port's grant starts at zero. A BIST grant past a head
+    whose counted wait with its grants ahead reaches 11, or 10 for a refused
+    head, or whose wait to the controller port with its grants ahead and the
+    stage count reaches 11, fails, and so does a refusal of the BIST with no
+    such head. A refused head at 10 is at its deadline and must be granted
+    ahead of the port that goes first, unless that port's head blocks the
+    BIST, and such a grant must leave the balance alone. The run must see at
+    least one such grant. Every head must be granted by its twelfth counted
+    cycle and every forwarded fragment taken by the controller within 12
+    counted cycles of its wait to the controller port. The longest BIST run
+    past a waiting head is reported for each mode and channel. The BIST grant is read from the BIST
+    port, where the ready of the two-slot stage rises in the cycle after each
+    grant, and is checked against the order and timing of the requests at the
+    controller port.
 
     Not seen at the ports and taken from the probes instead: the write-order
     queue room, checked against the model's own count of writes owing W beats,
     the token level, and whether a head is held by its ID limit or a full
-    local responder in a cycle in which an answer is taken.
+    local responder in a cycle in which an answer is taken or in which the
+    answer of a refused write fragment before the last of its burst may
+    already be merged.
     """
     env = HoldBackEnv(dut, seed=25)
     await env.start()
@@ -1845,10 +1982,34 @@ async def grant_hold_back(dut):
                                      or figures["worder_peak"] < WORDER_DEPTH):
             env.fail(f"{name}: write-order queue did not fill")
     for mode in (MODE_OFFLINE, MODE_ONLINE):
+        phases = [figures for (phase_mode, _), figures in env.model.all_figures.items()
+                  if phase_mode == mode]
         for channel in CHANNELS:
-            run = max(figures["run"][channel] for (phase_mode, _), figures
-                      in env.model.all_figures.items() if phase_mode == mode)
+            run = max(figures["run"][channel] for figures in phases)
+            dut._log.info("grant_hold_back: %s, longest run of BIST %s grants past a waiting "
+                          "head: %d", MODE_NAMES[mode], channel.upper(), run)
             if run < 2:
                 env.fail(f"{MODE_NAMES[mode]}: no two BIST {channel.upper()} grants in a row "
                          "past a waiting head")
+
+    overtaken = sum(figures["deadline_grants"] for figures in env.model.all_figures.values())
+    dut._log.info("grant_hold_back: %d grants to a refused head at its deadline ahead of the "
+                  "port that goes first", overtaken)
+    if not overtaken:
+        env.fail("no refused head at its deadline was granted ahead of the port that goes first")
+
+    # Online every head is forwarded, so the second sum must have held the BIST
+    # back and every port must have had requests taken by the controller
+    online = [figures for (mode, _), figures in env.model.all_figures.items()
+              if mode == MODE_ONLINE]
+    if not sum(figures["held_by_port_wait"] for figures in online):
+        env.fail("online: the wait to the controller port never held the BIST back alone")
+    for channel in CHANNELS:
+        for port in range(2):
+            worst = max(figures["port_wait"][(channel, port)] for figures in online)
+            dut._log.info("grant_hold_back: online, longest %s wait of %s to the controller "
+                          "port: %d counted cycles", channel.upper(), PORTS[port], worst)
+            if not worst:
+                env.fail(f"online: no {channel.upper()} request of {PORTS[port]} taken by "
+                         "the controller")
     env.finish("grant_hold_back")

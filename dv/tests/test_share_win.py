@@ -14,6 +14,7 @@ OKAY = 0
 SLVERR = 2
 DECERR = 3
 INCR = 1
+WRAP = 2
 
 MODE_OFFLINE = 0
 MODE_ONLINE = 1
@@ -31,7 +32,7 @@ WINDOW_BITS = 37
 WAIT_BOUND = 12
 ERR_STRAY = 7
 ERR_OUTSIDE = 8
-FRAGMENT_BEATS = 2
+FRAGMENT_BEATS = 1
 DISPOSE_DEPTH = 4
 BEAT_BYTES = 64
 AXI_W = 40
@@ -61,9 +62,12 @@ def beat_data(addr):
     return random.Random(addr * 257 + 1).getrandbits(512)
 
 
-def fragments(addr, length):
-    """Fragment start addresses of an INCR burst of 64-byte beats."""
-    if length < FRAGMENT_BEATS:
+def fragments(addr, length, kind=INCR):
+    """Fragment start addresses of a burst of 64-byte beats.
+
+    Only INCR bursts are cut, a WRAP burst goes to the controller whole.
+    """
+    if kind != INCR or length < FRAGMENT_BEATS:
         return [addr]
     return [addr + k * FRAGMENT_BEATS * BEAT_BYTES
             for k in range((length + FRAGMENT_BEATS) // FRAGMENT_BEATS)]
@@ -142,7 +146,8 @@ class Master:
             return
         self.sig[channel + "valid"].value = 1
         fields = {"id": request["id"], "addr": request["addr"], "len": request["len"],
-                  "size": 6, "burst": INCR, "lock": 0, "cache": 0, "prot": 0, "qos": 0}
+                  "size": 6, "burst": request["burst"], "lock": 0, "cache": 0, "prot": 0,
+                  "qos": 0}
         for field, item in fields.items():
             self.sig[channel + field].value = item
 
@@ -626,7 +631,7 @@ class Env:
         return any(e["id"] >> 7 == SRC_BIST and e["addr"] == addr for e in self.ctrl.accepted)
 
     def note_request(self, source, request):
-        for fragment in fragments(request["addr"], request["len"]):
+        for fragment in fragments(request["addr"], request["len"], request["burst"]):
             self.requests[fragment] = (source, request)
 
     def check_forwarded(self, kind, ident, addr, cycle):
@@ -833,8 +838,8 @@ class Env:
             raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
 
 
-def burst(ident, addr, length):
-    return {"id": ident, "addr": addr, "len": length}
+def burst(ident, addr, length, kind=INCR):
+    return {"id": ident, "addr": addr, "len": length, "burst": kind}
 
 
 def bist_accepted(env, channel, first, last):
@@ -846,7 +851,7 @@ def bist_accepted(env, channel, first, last):
 def refused_fragments(requests):
     count = 0
     for request in requests:
-        total = len(fragments(request["addr"], request["len"]))
+        total = len(fragments(request["addr"], request["len"], request["burst"]))
         count += total - len(request.get("forwarded", []))
     return count
 
@@ -891,7 +896,7 @@ async def firewall_order(dut):
     expected = refused_fragments(requests)
     if value(dut.violation_count) != expected:
         env.fail(f"violation_count {value(dut.violation_count)}, expected {expected}")
-    fragment_addrs = {f for r in refused for f in fragments(r["addr"], r["len"])}
+    fragment_addrs = {f for r in refused for f in fragments(r["addr"], r["len"], r["burst"])}
     stray = [a for a in env.violation_addrs if a not in fragment_addrs]
     if stray or not env.violation_addrs:
         env.fail(f"violation_addr outside the refused fragments: {stray[:3]}")
@@ -1204,11 +1209,21 @@ def single_beat_generator(env, rng, skip, master=None, limit=16):
 
 
 async def hold_after_first_beat(env, master, length, cycles):
-    """One write whose W stops after its first beat."""
-    master.writes_planned = [burst(3, address(0, 3000), length)]
+    """One WRAP write whose W stops after its first beat.
+
+    A WRAP burst is not cut, so once granted its single fragment owes the
+    beats after the first."""
+    write = burst(3, address(0, 3000), length, WRAP)
+    master.writes_planned = [write]
     await env.run(1)
     master.w_rate = 0.0
     await env.run(cycles)
+    return write
+
+
+def waits_for_w(env, write):
+    """The write's AW is at the controller, its W beats not all in."""
+    return any(entry["addr"] == write["addr"] for entry in env.ctrl.aw_order)
 
 
 async def bist_grants(env, channel, cycles, label, low=None, high=None, reason=""):
@@ -1330,17 +1345,23 @@ async def share_write_backpressure(dut):
 
 @cocotb.test()
 async def share_withheld_write_data(dut):
-    """A port that holds back W of a granted write does not starve BIST reads."""
+    """A port that holds back W of a granted write does not starve BIST reads.
+
+    The held write is a 16-beat WRAP burst, which goes to the controller whole.
+    It is granted with its first W beat and owes the other 15, so it heads the
+    write order with its W beats held back by the initiator while the other
+    port writes at full rate behind it."""
     env = await start_share(dut, 45)
     env.ctrl.latency = (4, 20)
     rng = random.Random(env.seed + 5)
     slow, fast = env.masters
     fast.generator = write_generator(env, fast, rng)
 
-    # The first beat only, so the granted first fragment owes its second
-    await hold_after_first_beat(env, slow, 15, 400)
+    held = await hold_after_first_beat(env, slow, 15, 400)
     if not slow.w_bursts:
         env.fail("held write finished before the measurement")
+    if not waits_for_w(env, held):
+        env.fail("held write not taken by the controller")
 
     await bist_grants(env, "r", 2000, "share_withheld_write_data", low=500,
                       reason="with W held back")
@@ -1351,20 +1372,31 @@ async def share_withheld_write_data(dut):
 
 @cocotb.test()
 async def share_withheld_stage_full(dut):
-    """Held back W at the head of the write order does not starve BIST reads through AW."""
+    """Held back W at the head of the write order does not starve BIST reads through AW.
+
+    The held write is a 2-beat WRAP burst, which goes to the controller whole,
+    granted with its first W beat and the second held back. The controller
+    takes no AW before the W beats of earlier AWs, so the other port's 1-beat
+    writes fill the controller AW stage behind the W beats due next."""
     env = await start_share(dut, 47)
     env.ctrl.latency = (20, 20)
     env.ctrl.aw_after_w = True
     rng = random.Random(env.seed + 5)
     slow, fast = env.masters
-    await hold_after_first_beat(env, slow, 1, 100)
-    if not env.ctrl.aw_order:
+    held = await hold_after_first_beat(env, slow, 1, 100)
+    if not waits_for_w(env, held):
         env.fail("held write not taken by the controller")
 
     fast.generator = single_beat_generator(env, rng, "read")
+    granted = env.forward_grants[1]
     await env.run(300)
     await bist_grants(env, "r", 2000, "share_withheld_stage_full", low=500,
                       reason="with W held back behind a full AW stage")
+    # The two-slot stage fills and the controller takes nothing from it
+    staged = env.forward_grants[1] - granted
+    if staged != 2 or len(env.ctrl.aw_order) != 1:
+        env.fail(f"{staged} writes granted into the AW stage behind the held write, "
+                 f"{len(env.ctrl.aw_order)} AWs at the controller")
     slow.w_rate = 1.0
     await env.drain()
     env.finish("share_withheld_stage_full")
@@ -1442,8 +1474,11 @@ def holds_back_granted_w(master):
 
     A fragment joins arbitration only with its first beat in the port, so with
     the next beat at a fragment start no granted fragment waits for W."""
-    return master.w_current is None and bool(master.w_bursts) \
-        and master.w_beat % FRAGMENT_BEATS != 0
+    if master.w_current is not None or not master.w_bursts:
+        return False
+    write = master.w_bursts[0]
+    beats = FRAGMENT_BEATS if write["burst"] == INCR else write["len"] + 1
+    return master.w_beat % beats != 0
 
 
 async def watch_stage_refill(env, cycles, label, before_step, focus):
@@ -1556,9 +1591,10 @@ async def share_worder_newer_head(dut):
 
 async def worder_held_case(env, label, slow_writes, settle, slow_message, next_writes,
                            held_message, reason):
-    """CPU writes kept at the controller by a slow B, a TM fragment granted with
-    its second W beat held back, then the next CPU writes, one of them held
-    behind TM. BIST reads must still be granted."""
+    """CPU writes kept at the controller by a slow B, a 2-beat TM WRAP write,
+    which goes to the controller whole, granted with its second W beat held
+    back, then the next CPU writes, one of them held behind TM. BIST reads must
+    still be granted."""
     env.ctrl.queue_limit = 1 << 30
     tm, cpu = env.masters
 
@@ -1569,9 +1605,9 @@ async def worder_held_case(env, label, slow_writes, settle, slow_message, next_w
         env.fail(slow_message)
     env.ctrl.latency = (4, 20)
 
-    # TM fragment granted with its first W beat, the second held back
-    await hold_after_first_beat(env, tm, 1, 50)
-    if not env.ctrl.aw_order or not tm.w_bursts:
+    # TM write granted with its first W beat, the second held back
+    held = await hold_after_first_beat(env, tm, 1, 50)
+    if not waits_for_w(env, held) or not tm.w_bursts:
         env.fail("held TM write not taken by the controller")
 
     cpu.writes_planned += next_writes
@@ -1590,7 +1626,11 @@ async def worder_held_case(env, label, slow_writes, settle, slow_message, next_w
 @cocotb.test()
 async def share_limit_worder_held(dut):
     """A CPU write head at its ID limit, whose earlier write waits for W behind a TM
-    fragment that TM holds back, does not starve BIST reads."""
+    write that TM holds back, does not starve BIST reads.
+
+    The TM write is a 2-beat WRAP burst, which goes to the controller whole and
+    is granted with its first W beat, so it heads the write order owing its
+    second beat."""
     env = await start_share(dut, 73)
 
     # 62 CPU writes of one ID, their B kept back past the measurement. The 63rd
@@ -1607,7 +1647,11 @@ async def share_limit_worder_held(dut):
 @cocotb.test()
 async def share_local_worder_held(dut):
     """A refused CPU write behind a full local responder, whose slot waits for a
-    write held behind a TM fragment that TM holds back, does not starve BIST reads."""
+    write held behind a TM write that TM holds back, does not starve BIST reads.
+
+    The TM write is a 2-beat WRAP burst, which goes to the controller whole and
+    is granted with its first W beat, so it heads the write order owing its
+    second beat."""
     env = await start_share(dut, 74)
 
     # A slow CPU write and three refused writes of its ID behind it. A write of

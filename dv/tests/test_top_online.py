@@ -550,6 +550,78 @@ async def share_slow_ar(dut):
                             single_op_program("r0"))
 
 
+# Uneven weights beside each slow channel. The light port waits through up to four grants of the other
+# for each of its own, which leaves the BIST the fewest grants while that port's heads wait.
+SLOW_CHANNEL_NAMES = {"r": "RVALID", "ar": "ARREADY", "aw": "AWREADY", "b": "BVALID"}
+
+
+async def slow_uneven_case(dut, channel, weights):
+    program = single_op_program("r0" if channel in ("r", "ar") else "w0")
+    kind = "reads" if channel in ("r", "ar") else "writes"
+    await slow_channel_case(dut, f"{SLOW_CHANNEL_NAMES[channel]} in 30% of cycles, BIST {kind}, weights "
+                            f"({weights[0]},{weights[1]})", channel, weights, program)
+
+
+@cocotb.test()
+async def share_slow_r_weights_2_1(dut):
+    await slow_uneven_case(dut, "r", (2, 1))
+
+
+@cocotb.test()
+async def share_slow_r_weights_1_2(dut):
+    await slow_uneven_case(dut, "r", (1, 2))
+
+
+@cocotb.test()
+async def share_slow_r_weights_3_1(dut):
+    await slow_uneven_case(dut, "r", (3, 1))
+
+
+@cocotb.test()
+async def share_slow_r_weights_1_4(dut):
+    await slow_uneven_case(dut, "r", (1, 4))
+
+
+@cocotb.test()
+async def share_slow_r_weights_4_2(dut):
+    await slow_uneven_case(dut, "r", (4, 2))
+
+
+@cocotb.test()
+async def share_slow_ar_weights_4_1(dut):
+    await slow_uneven_case(dut, "ar", (4, 1))
+
+
+@cocotb.test()
+async def share_slow_ar_weights_1_4(dut):
+    await slow_uneven_case(dut, "ar", (1, 4))
+
+
+@cocotb.test()
+async def share_slow_ar_weights_3_1(dut):
+    await slow_uneven_case(dut, "ar", (3, 1))
+
+
+@cocotb.test()
+async def share_slow_aw_weights_4_1(dut):
+    await slow_uneven_case(dut, "aw", (4, 1))
+
+
+@cocotb.test()
+async def share_slow_aw_weights_1_4(dut):
+    await slow_uneven_case(dut, "aw", (1, 4))
+
+
+@cocotb.test()
+async def share_slow_b_weights_4_1(dut):
+    await slow_uneven_case(dut, "b", (4, 1))
+
+
+@cocotb.test()
+async def share_slow_b_weights_1_4(dut):
+    await slow_uneven_case(dut, "b", (1, 4))
+
+
 # -----------------------------------------------------------------------------
 # Diagnostic loop at full rate
 # -----------------------------------------------------------------------------

@@ -23,9 +23,6 @@ from top_env import TopEnv
 log = logging.getLogger("cocotb.window")
 log.setLevel(logging.INFO)
 
-# Mission bursts are cut into fragments of two beats (interface, section 10.5)
-axi_checkers.FRAGMENT_BEATS = 2
-
 # -----------------------------------------------------------------------------
 # Registers, fields and codes
 # -----------------------------------------------------------------------------
