@@ -214,11 +214,15 @@ turns of a whole weight, so a waiting head has at most one grant of the
 other port ahead of it when the weights are equal. The BIST goes first
 unless a waiting head blocks it. Each head keeps its own count of counted
 cycles and blocks the BIST once that count plus the grants ahead of it
-reaches 9. Every grant ahead of a head costs it at most one counted cycle,
+reaches 11. Every grant ahead of a head costs it at most one counted cycle,
 either in its own cycle or in a later cycle in which the controller stage
-drains the request, so the head is granted by its tenth counted cycle, two
-inside the bound. The BIST takes every other slot, which an element that
-uses one channel needs when the controller's other channel is faster. A
+drains the request, so the head is granted by its twelfth counted cycle.
+A forwarded head also counts from the cycle after the controller took its
+port's previous request, and blocks the BIST once that count plus the
+grants ahead plus the requests in the two-slot controller stage reaches 11,
+which keeps the bound at the controller port as well. With weights of 4 and 1 the light
+port is granted once in twelve grants and the BIST up to seven times, which
+an element that uses one slow channel needs. A
 PORT_WEIGHT write moves the balance to 1 or 0 on its side of zero, which
 never adds a grant ahead of a waiting head. A mission write enters AW arbitration only once its
 first W beat is at the port, so a slow W stream on one port cannot fill the
@@ -252,9 +256,11 @@ ones.
 5.1 Fragments
 -------------
 
-Each mission port cuts its AR and AW heads into fragments of at most two
-beats, so the BIST needs few grants between two mission grants to take its
-share. The fragment head is a register in front of the arbiters, and the next
+Each mission port cuts its AR and AW heads into fragments of one beat, so a
+mission grant carries one beat like a BIST grant and the BIST's part of a
+channel's grants is its part of the beats. A controller that holds few
+requests open then carries fewer mission beats, because each beat is a
+request of its own. The fragment head is a register in front of the arbiters, and the next
 fragment's address changes only in bits below 12, so a long burst gives one
 fragment a cycle. A write's W credit counts beats that entered the port
 against beats claimed by granted fragments, so a fragment becomes eligible

@@ -27,7 +27,12 @@ of the share beside a slow controller channel. Cases 50 and 51 come from a
 review of the changed arbitration plan, made while its first RTL was being
 proved and before any of it landed, case 52
 from the first run of that case's tests on the changed arbiter, and case 53
-from the unit test of the hold-back rule.
+from the unit test of the hold-back rule. Case 54 was found by a measurement
+of the share beside a slow channel at uneven port weights. Cases 55 to 57
+come from trial runs and proofs of the changed arbiter before it landed,
+cases 58 to 66 from a review of the changed plan, case 67 from the first run
+of the mission tests on one-beat fragments, and case 68 from the whole-unit
+wait proof on the arbiter that those cases had changed.
 
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 No.   Failing case                                                Severity     Fix                                                         Covered by
@@ -36,9 +41,9 @@ No.   Failing case                                                Severity     F
       return. The fence counted issued ops only, so the first                  data pipeline and fork to be empty and both trackers to be  issue_fence_one, model ow_order and
       down step read an address before its w1 was issued.                      empty.                                                      ow_issue_pipe
 2     Share 32/256, both ports saturating, bucket full. The BIST  high         A waiting head blocks the BIST once its counted wait plus   share_grant_wait_bound, share_grant_hold_back,
-      took ten grants in a row and a waiting request was granted               the grants ahead of it reaches 9, so it is granted by its   share_win_bucket_wait_bound,
-      in cycle 14 or 15.                                                       tenth counted cycle.                                        top_online_wait_online,
-                                                                                                                                           top_online_wait_share_top, proof wait_arb
+      took ten grants in a row and a waiting request was granted               the grants ahead of it reaches 11, or 10 for a refused      share_win_bucket_wait_bound,
+      in cycle 14 or 15.                                                       head, so it is granted by its twelfth counted cycle (case   top_online_wait_online,
+                                                                               54).                                                        top_online_wait_share_top, proof wait_arb
 3     w0 then a looped up(r0,w1), up(r1,w0) with data keyed by    high         Data depends on the seed, the address, the background and   top_march_clean_backgrounds,
       element and iteration. Every read of a good memory failed.               the invert bit only.                                        top_march_clean_loops
 4     A CPU read refused inside a window waited for an earlier    high         The refused request is accepted at once by a local          share_mixed_errors_one_id,
@@ -73,8 +78,8 @@ No.   Failing case                                                Severity     F
       the controller interleaves a burst of another ID. Local                                                                              top_mission_offline_switch,
       beats waiting for the end of that burst blocked R for                                                                                top_mission_window_refusals,
       every port.                                                                                                                          share_win_firewall_order
-14    16-beat mission reads on both ports cap the BIST at one     high         Mission bursts are split into fragments of at most two      top_online_share_reads_16,
-      grant per mission grant, 1/17 of the beats.                              beats ahead of the arbiters (case 25).                      top_online_share_reads_256,
+14    16-beat mission reads on both ports cap the BIST at one     high         Mission bursts are split into fragments of one beat ahead   top_online_share_reads_16,
+      grant per mission grant, 1/17 of the beats.                              of the arbiters (cases 25 and 54).                          top_online_share_reads_256,
                                                                                                                                            share_fragment_rate
 15    Dozens of hammer reads in flight can be served from two     high         Every hammer read carries a fence, so the next waits for    seq_hammer_and_pause, top_hammer_one_at_a_time
       row activations by a controller that favours open rows.                  the previous one to return.
@@ -105,7 +110,7 @@ No.   Failing case                                                Severity     F
       completion kept that completion and never reached zero.                  counts.
 24    A fragment granted before a commit but still in the         high         The drain covers every fragment granted for forwarding,     top_window_commit_drain, model ow_window
       controller stage was not drained.                                        and the forward counts increment at the grant.
-25    Both ports saturating with half reads, a write-only BIST    high         Fragments are two beats.                                    top_window_share_write_element,
+25    Both ports saturating with half reads, a write-only BIST    high         Fragments are one beat (case 54).                           top_window_share_write_element,
       element. One BIST grant per mission fragment capped the                                                                              top_window_share_read_element
       BIST at 1/9 with four-beat fragments.
 26    A hold was released while a BIST request waited in the      high         A BIST request counts as outstanding from its               share_win_hold_release, model ow_window
@@ -202,6 +207,76 @@ No.   Failing case                                                Severity     F
       controller's ready, which does not affect a local answer,                responder has room, whatever the controller does.
       while the unit counted every cycle with local responder
       room.
+54    Both ports saturating, SHARE 32, a read-only element, the   high         Mission bursts are cut into one-beat fragments, so every    top_online_share_slow_r_uneven,
+      controller presenting R in 30% of cycles and PORT_WEIGHT 4               grant carries one beat, and a head blocks the BIST once     top_online_share_slow_r_2_1,
+      and 1. The port of weight 1 waits through four grants of                 its counted wait plus the grants ahead reaches 11, so it    top_online_share_slow_r_1_2,
+      the other for each of its own, and with two-beat fragments               is granted by its twelfth counted cycle. At weights 4 and   top_online_share_slow_r_3_1,
+      and the hold-back at 9 the BIST took 6.7% of the beats. R                1 the BIST can then take seven grants in every twelve.      top_online_share_slow_r_1_4,
+      at weights 2 and 1, 1 and 2, 3 and 1, 1 and 4 and 4 and 2,                                                                           top_online_share_slow_r_4_2,
+      AR at 4 and 1, 1 and 4 and 3 and 1, and AW and B at 4 and                                                                            top_online_share_slow_ar_4_1,
+      1 and 1 and 4 gave 6.6% to 11.4%.                                                                                                    top_online_share_slow_ar_1_4,
+                                                                                                                                           top_online_share_slow_ar_3_1,
+                                                                                                                                           top_online_share_slow_aw_4_1,
+                                                                                                                                           top_online_share_slow_aw_1_4,
+                                                                                                                                           top_online_share_slow_b_4_1,
+                                                                                                                                           top_online_share_slow_b_1_4
+55    With the hold-back at 11 alone, a forwarded head granted    high         A forwarded head with none of its port's requests in the    top_online_firewall_random,
+      in its twelfth counted cycle behind requests in the                      stage also blocks the BIST once its wait to the controller  top_online_wait_share_top, proof wait_arb
+      controller stage reached the controller 13 counted cycles                port plus the grants ahead plus the requests in the stage
+      after the controller took its port's previous fragment.                  reaches 11.
+56    A grant into an empty controller stage reaches the          medium       An empty stage counts as one request in the second sum.     proof wait_arb
+      controller a cycle later. Counting an empty stage as no
+      request let the controller take a head in the 13th counted
+      cycle of its wait there.
+57    A burst accepted at an idle port reaches the head two       medium       A head that arrives at a port with no head starts at one    proof wait, proof wait_arb
+      cycles after its handshake. The wait check on the whole                  counted cycle, so the bound also holds from the cycle
+      unit counts from the cycle after the handshake, and a head               after the handshake.
+      granted in its twelfth counted cycle had waited 13 by that
+      count.
+58    The wait to the controller port counted cycles in which a   high         The wait starts one cycle before the fragment first takes   proof wait_arb (write tasks),
+      write fragment had no W beat at the port, so an initiator                part in arbitration as a forwarded fragment, and a write    top_online_share_w_gaps
+      holding WVALID low gave a wait of 39 counted cycles that                 takes part only once its first W beat is at the port.
+      no arbiter can prevent.
+59    A window commit or a mode change that forwards a waiting    medium       The wait to the controller port starts one cycle before     proof wait_arb (flip tasks),
+      refused fragment left it a wait to the controller port                   the fragment first takes part as a forwarded fragment. The  top_online_firewall_random
+      counted from the port's previous forwarded fragment, 13 to               test monitor starts every head wait again after a commit
+      18 counted cycles, or without bound behind a full local                  pulse or a change into or out of offline mode.
+      responder.
+60    A refused head counts cycles without the controller's       medium       A refused head blocks the BIST at 10 in place of 11. The    proof wait_arb (flip tasks),
+      ready, in which BIST grants filled the controller stage.                 bound is proved for decision changes no closer than every   Known issues: Decision changes while waiting
+      Forwarded by a commit, it waited for the stage to drain                  other cycle, and closer ones are listed (case 68).
+      and was granted in its 13th counted cycle.
+61    The rule that a new head starts its wait to the controller  low          The wait is stated from one cycle before the head first     proof wait_arb
+      port at one gave the handshake as a cycle before the head,               takes part as a forwarded fragment, which the block counts
+      which contradicts the head's arrival in the second cycle                 as one.
+      after the handshake.
+62    With one-beat fragments a single 64-beat read against a     medium       None. The limit stays an exception of the specification     Known issues: Outstanding limit per ID
+      controller with 80 cycles of latency reaches the limit of                and is listed.
+      63 open fragments per ID, and its last fragment waits
+      about 19 cycles while the controller accepts.
+63    FIXED, WRAP and locked bursts are sent whole. At weights 4  medium       None. Listed.                                               Known issues: Bursts sent whole
+      and 1 with 16-beat WRAP reads saturating a slow channel
+      the BIST can take at most 9.7% of the beats.
+64    Cutting every INCR burst of more than one beat also cuts    medium       None. Listed.                                               Known issues: Non-modifiable bursts split
+      non-modifiable bursts of 2 to 16 beats, which AXI4 does
+      not allow an interconnect to split.
+65    Seven grants in twelve reach the sharing target at weights  medium       None. A conflict between the bound, weighted round robin    Known issues: Share beside a very slow channel
+      4 and 1 only while the slowed channel carries about a                    and the target, stated in section 10.5 and listed.
+      fifth of all beats. With R in 20% of cycles no arbiter
+      that keeps the weight ratio and the bound gives the BIST
+      more than about 9.7%.
+66    The grants the BIST needs for each mission beat were given  low          The text gives 1.0 for a quarter and about 1.2 for R in     none (document)
+      as about 1.2 for a channel with a quarter of the beats,                  30% of cycles beside a full-rate W.
+      where the formula gives 1.0.
+67    With one-beat fragments a refused four-beat read fills the  low          The monitor leaves out of the port wait the cycles in       top_mission_window_refusals
+      four local answer slots, and the test monitor's port wait                which the port's local responder is full, because a
+      counted controller-ready cycles while refused heads waited               refused fragment counts only cycles with room there.
+      for room, 55 cycles against an allowance of 36.
+68    With windows committed every other cycle, a head            medium       A refused head at its deadline is granted ahead of the      proof wait_online,
+      forwarded, refused for three cycles and forwarded again                  port that goes first unless that port's head blocks the     proof wait_arb (flip tasks),
+      counted cycles without the controller's ready while                      BIST, and the grant leaves the balance alone.               share_grant_hold_back
+      refused, in which the other port's grants ahead filled the
+      controller stage, and then waited 12 counted cycles.
 ====  ==========================================================  ===========  ==========================================================  ==============================================
 
 2 Training block findings

@@ -79,8 +79,9 @@ low 4 bits of the local ID with the upper 3 bits zero. Source 3 is unused.
 
 BIST requests are single 64-byte beats (``len`` 0, ``size`` 6, ``burst``
 INCR, ``lock``, ``cache``, ``prot`` and ``qos`` zero, ``wstrb`` all ones,
-``wlast`` one, raw flag one). Mission requests are passed with every field
-unchanged except the ID prefix, with the raw flag and ``wuser`` zero.
+``wlast`` one, raw flag one). Mission requests are cut into fragments as
+section 10.5 states, and each fragment keeps every other field of its burst
+except the ID prefix, with the raw flag and ``wuser`` zero.
 
 2.4 Burst word layout
 ---------------------
@@ -847,10 +848,11 @@ which port goes first while both ask: the traffic manager at a balance of
 zero or less, and the CPU above zero. A grant to the port that goes first
 adds the CPU's PORT_WEIGHT to the balance when that port is the traffic
 manager, and takes the traffic manager's PORT_WEIGHT from it when that port
-is the CPU. A grant to the other port, made while the first does not ask,
-leaves the balance unchanged. While both ports ask, their grants follow the
-ratio of their weights, and a port takes at most its weight divided by the
-other's, rounded up, grants in a row. In the cycle in which PORT_WEIGHT
+is the CPU. A grant to the other port, made while the first does not ask or
+to a refused fragment at its deadline (below), leaves the balance unchanged.
+While both ports ask, their grants other than those to refused fragments at
+their deadline follow the ratio of their weights, and a port takes at most
+its weight divided by the other's, rounded up, grants in a row. In the cycle in which PORT_WEIGHT
 shows a new value the arbiter still uses the old weights. From the next
 cycle it uses the new ones, and the balance left by that cycle becomes 1 if
 it is above zero and 0 otherwise.
@@ -860,7 +862,10 @@ the address handshake of its burst at the port, or in the cycle after the
 grant of the previous fragment of that port and channel, whichever is later.
 A write fragment takes part in AW arbitration from the cycle after the first
 W beat of the fragment is taken at the port, if that is later. From then it
-is granted within 12 counted cycles. For a fragment that the firewall or the
+is granted within 12 counted cycles. When no fragment of its port and channel
+took part in arbitration in the cycle before, that cycle counts as the first
+of the 12, so the bound also holds from the cycle after the address
+handshake of its burst. For a fragment that the firewall or the
 mode forwards, a cycle counts when the controller's ready is high on that
 channel and, for AW, the write-order queue of 16 fragments has room. For a
 fragment that is refused, a cycle counts when the local responder of the
@@ -868,24 +873,52 @@ port and channel holds fewer than four answers not yet taken by the
 initiator, whatever the controller does. A cycle in which the fragment's ID
 already has 63 fragments outstanding on that channel of the port never
 counts. A fragment answered locally with an error counts as granted when
-the local responder accepts it. The bound holds in every mode, with the BIST at any share and
-any bucket level.
+the local responder accepts it. A window commit or a mode change can turn a
+waiting fragment from refused to forwarded or back, and the cycles it has
+counted keep counting toward its bound. The bound holds in every mode, with
+the BIST at any share and any bucket level, and with any number of such
+changes while a fragment waits, as long as no two of them come in
+consecutive cycles.
 
 A BIST request with its tokens (section 10.6), room in the controller stage
 and, for AW, room in the write-order queue goes ahead of the mission ports
-unless a mission fragment blocks it. A fragment blocks the
-BIST on its channel while the counted cycles of its wait before the present
-cycle, plus the grants ahead of it, are 9 or more. The grants ahead are zero
-when the fragment's port goes first. Otherwise they are the grants that the
-other port takes before the balance changes sides, which is b divided by
-the traffic manager's weight, rounded up, for a traffic manager fragment at
-a balance b above zero, and 1 - b divided by the CPU's weight, rounded up,
-for a CPU fragment at a balance b of zero or less. A fragment whose ID is at
-the outstanding limit, or whose local responder is full, does not block the
-BIST. Each grant ahead of a fragment costs it at most one counted cycle, at
-once or in a later cycle in which the two-slot controller stage drains, so
-every fragment is granted by its tenth counted cycle and the BIST can be
-granted many times in a row while fragments wait.
+unless a mission fragment blocks it. The grants ahead of a fragment are zero
+when its port goes first. Otherwise they are the grants that the other port
+takes before the balance changes sides, which is b divided by the traffic
+manager's weight, rounded up, for a traffic manager fragment at a balance b
+above zero, and 1 - b divided by the CPU's weight, rounded up, for a CPU
+fragment at a balance b of zero or less. A fragment blocks the BIST on its
+channel in either case below:
+
+- the counted cycles of its wait before the present cycle plus the grants
+  ahead of it are 11 or more for a forwarded fragment, or 10 or more for a
+  refused one, which is then at its deadline;
+- for a forwarded fragment with no fragment of its port and channel in the
+  controller stage, its wait to the controller port before the present
+  cycle, plus the grants ahead of it, plus the requests in the controller
+  stage, where an empty stage counts as one, are 11 or more.
+
+A refused fragment blocks a cycle earlier because it also counts cycles in
+which the controller is not ready, in which BIST grants can fill the
+controller stage that it needs once a commit or a mode change forwards it.
+For the same reason a refused fragment at its deadline is granted ahead of
+the port that goes first, unless that port's fragment blocks the BIST.
+
+A fragment whose ID is at the outstanding limit, or whose local responder is
+full, does not block the BIST. Each grant ahead of a fragment costs it at
+most one counted cycle, at once or in a later cycle in which the two-slot
+controller stage drains, so every fragment is granted by its twelfth counted
+cycle and the BIST can be granted many times in a row while fragments wait.
+
+A forwarded fragment is also taken by the controller within 12 counted
+cycles of its wait to the controller port, the cycle of the handshake
+included. That wait starts in the later of the cycle after the controller
+takes the previous forwarded fragment of the port and channel, and the cycle
+before the first cycle in which the fragment takes part in arbitration as a
+forwarded fragment. The block counts that cycle before as one whatever the
+controller does. Here a cycle counts when the controller's ready is high on
+the channel and, for AW, the write-order queue has room, and, before the
+fragment's grant, its ID is below the outstanding limit.
 
 Every granted request, of a mission port or of the BIST, is valid at the
 controller port in the cycle after its grant, or in the cycle after the
@@ -904,20 +937,27 @@ boundary.
 10.5 Mission burst fragments
 ----------------------------
 
-An INCR mission burst of more than two beats with ``lock`` clear is sent to
-the controller as fragments of two beats, the last of one or two. Fragment
-*k* carries beats 2\ *k* and 2\ *k*\ +1 of the burst. Its address is the
-burst's address for *k* = 0 and otherwise the burst's address aligned down to
-the beat size plus 2\ *k* times the beat size. Its ``len`` is its beat count
-minus one, and every other field is the burst's. FIXED and WRAP bursts,
-locked bursts and INCR bursts of one or two beats are sent whole as one
+An INCR mission burst of more than one beat with ``lock`` clear is sent to
+the controller as fragments of one beat. Fragment *k* carries beat *k* of
+the burst. Its address is the burst's address for *k* = 0 and otherwise the
+burst's address aligned down to the beat size plus *k* times the beat size.
+Its ``len`` is 0, and every other field is the burst's. FIXED and WRAP
+bursts, locked bursts and INCR bursts of one beat are sent whole as one
 fragment.
 
-Two-beat fragments keep the BIST's need within the grants that the wait
-bound leaves it. A BIST element that uses one channel needs 1/(8f - 1)
+One-beat fragments make every grant carry one beat, of a mission port or of
+the BIST, so the BIST's part of a channel's grants is its part of that
+channel's beats. A BIST element that uses one channel needs 1/(8f - 1)
 grants for each mission beat on that channel, where f is that channel's part
-of all data beats, so about one grant for each mission beat when the
-channel carries a quarter of the beats.
+of all data beats. That is 1.0 when the channel carries a quarter of the
+beats, and about 1.2 with R data presented in 30% of cycles beside a W
+channel at full rate. With weights of 4 and 1 the port of weight 1 waits
+through four grants of the other for each of its own, so while its heads
+wait the wait bound leaves the BIST up to seven grants in every twelve, 1.4
+for each mission beat, where fragments of two beats would leave it 0.7.
+Seven in twelve reach the sharing target only while the slowed channel
+carries about a fifth of all data beats or more, and bursts sent whole
+carry more than one beat a grant (Known issues, section 2).
 
 Each fragment has its own grant, and requests of the other port or the BIST
 may be granted between the fragments of one burst. The fragments of a burst

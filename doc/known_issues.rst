@@ -25,14 +25,19 @@ The rows of the BIST block, ``ow_top``, are listed in the table below.
 Kind      Item                                Reason
 ========  ==================================  ==================================================
 test      issue_mixed_column                  A read-then-write element walked with the column fastest runs about 0.017 steps a cycle, below the budget of 0.9 bursts a cycle for mixed elements (Owerri-MBIST architecture, section 3.3). The same-row order that catches coupling between columns of one row makes each step wait for the previous step's write, so the rate is one step per read and write round trip. Walked with the row fastest, the same element runs 1.085 bursts a cycle (issue_mixed_stream).
-test      top_online_share_slow_r_uneven      With PORT_WEIGHT 4 and 1, the controller presenting R beats in 30% of cycles and a read-only element, the BIST took 6.66% to 7.44% of the data beats in every 4,096-cycle window from START against 11.5% to 13.5% (``make test``). The CPU, with weight 1, waits through four traffic manager grants for each of its own, so a CPU fragment leaves the BIST at most five grants for every five mission fragments, and the BIST held 30% of the R beats where the target needs about half. Any arbiter that keeps the weight ratio and the bound of 12 counted cycles leaves at most seven, about 43% of the R beats and 10.8% of all beats. The same holds with the weights swapped and for a read-only element beside a slow AR channel, which no test runs. The write-side case at weights 1 and 4 meets the target (top_online_share_slow_w_uneven), because a mission write head without its first W beat at the port does not take part in arbitration.
 weakness  Shared response channels            A mission port that holds RREADY or BREADY low stalls that response channel of the controller for every source once its output buffer is full, BIST responses included.
 weakness  Write response behind local answer  A controller B held behind a refused write's local answer waits until the port has delivered that write's W beats.
 weakness  Two dead lanes                      Two dead lanes stuck at opposite values fail every read in complementary passes, which takes every column and row over its threshold, so a cell fault in the same run is classified as column (one miss in 200 fault sets of top_diag_score).
 weakness  RAM collisions                      The RAM wrappers return the old data on a read and write of one address in one cycle. This is the behaviour of the project's own macro models, and the Liberty files state no collision rule.
-weakness  Outstanding limit per ID            A port can have at most 63 fragments of one ID outstanding on a channel, which the interface specification, section 10.3, counts as an exception to the wait bound. A 256-beat burst is 128 fragments, so its later fragments wait for the first responses of their own ID.
+target    Share beside a very slow channel    With PORT_WEIGHT 4 and 1 the port of weight 1 waits through four grants of the other for each of its own, and the wait bound leaves the BIST at most seven grants in every twelve on a channel where every counted cycle carries one (interface specification, section 10.5). The BIST therefore reaches 11.5% of all data beats only while the slowed channel carries about a fifth of them or more (7/12 of a fifth). With R presented in 30% of cycles beside a full-rate W the channel carries about 23% and the target is met (top_online_share_slow_r_uneven, 12.19% and up, ``make test``). With R in 20% of cycles it carries about a sixth, and no arbiter that keeps the 4 to 1 ratio and the bound of 12 can give the BIST more than about 9.7%. This is a conflict between the wait bound, weighted round robin and the sharing target, found by reasoning and not run.
+weakness  Bursts sent whole                   FIXED and WRAP bursts and locked bursts are sent to the controller whole, so one grant carries all their beats. With PORT_WEIGHT 4 and 1 and the traffic manager saturating a slow channel with 16-beat WRAP bursts, the wait bound leaves the BIST at most 7 beats in every 72 of that channel, about 9.7% of the beats, below the sharing target. Found by reasoning, not run. The share tests use INCR bursts only.
+weakness  Non-modifiable bursts split         Every INCR burst of more than one beat with ``lock`` clear is cut into one-beat fragments whatever its AxCACHE. AXI4 allows an interconnect to split a non-modifiable transaction (AxCACHE[1] clear) only when it is an INCR burst of more than 16 beats, so a non-modifiable INCR burst of 2 to 16 beats reaches the controller as several transactions. The interface specification, section 10.5, states the cut, and section 2.3 passes the other fields unchanged. Found by reasoning, not run.
+weakness  Mission beats per open request      Each mission beat is a controller request of its own. A controller that holds few requests open therefore carries fewer mission beats than with longer requests. Against the test controller's limit of 32 open reads and a read latency of 20 to 60 cycles, mission reads moved about 0.6 beats a cycle beside a slow AW channel (top_online_share_slow_aw_4_1, ``make test``), where the earlier two-beat fragments moved about 1.0 in the same case.
+weakness  Decision changes while waiting      The wait bound is proved for fragments whose firewall or mode decision may change while they wait, in any cycle but the one after another change (proof wait_arb, flip tasks). In a copy of those tasks that lets the decision change in every cycle, a head was granted in its 13th counted cycle. Commits and mode changes each follow a register write, so no way was found for the block to change a decision in two consecutive cycles. That is reasoning and not proved on the whole ow_share.
+check     Wait monitor at the ports           The testbench's wait monitor cannot see which waiting fragments the firewall will refuse or which a commit or mode change turns. Its port wait leaves out cycles in which the port's local responder is full, and its head wait starts again after every window commit pulse and every change into or out of offline mode, for every head. A forwarded fragment that waits across such a cycle is therefore judged from that cycle only. The proof wait_arb covers the bound at the controller port without these limits.
+weakness  Outstanding limit per ID            A port can have at most 63 fragments of one ID outstanding on a channel, which the interface specification, section 10.3, counts as an exception to the wait bound. Fragments are one beat, so an ID with more than 63 beats in flight reaches the limit, for example one 64-beat read against a controller whose read latency exceeds 63 cycles, and the later fragments wait for the first responses of their own ID. A 256-beat burst is 256 fragments.
 weakness  Write waits beside slow W           Cycles in which the write-order queue is full do not count toward the wait bound (interface specification, section 10.3). With the controller ready on W in 30% of cycles and the BIST taking its share of W beats, the queue is full in most cycles, so a mission write fragment can wait about 50 cycles for its grant while AWREADY is high, within the bound as counted. The figure is reasoned from about 15 W beats leaving the queue at 30% ready while the fragment waits, and not measured, because the tests count counted cycles only.
-weakness  Share right after START             The share tests other than the write pushback and slow channel cases judge the 4,096-cycle windows that begin 4,096 cycles or more after START. In the first 4,096 cycles from START the BIST took 10.61% of the beats against the controller with no queue limit and a slow return (top_online_share_slow_reads, ``make test``), below the 11.5% of the target. The cause of that first window was not examined. The other share tests took 12.50% to 12.89% in that window.
+weakness  Share right after START             The share tests other than the write pushback and slow channel cases judge the 4,096-cycle windows that begin 4,096 cycles or more after START. In the first 4,096 cycles from START the BIST took 10.82% of the beats against the controller with no queue limit and a slow return (top_online_share_slow_reads, ``make test``), below the 11.5% of the target. The cause of that first window was not examined. The other share tests took 12.53% to 13.36% in that window.
 weakness  Share of mixed elements             An element with reads and writes keeps the steps of one row in order, so walked with the column or the row fastest over a small window it has too few requests ready to take its share. March C- walked with the column fastest over 16 rows took 1.64% to 1.83% of the beats at SHARE 32 (top_online_share_column_walk, make test). Walked with the bank group fastest it meets the target.
 weakness  W beats held by an initiator        A mission write fragment takes part in AW arbitration once its first W beat is at the port, and W beats reach the controller in grant order (interface specification, sections 10.2 and 10.3). An initiator that holds back the later W beats of a granted fragment therefore stops every later W beat, the BIST's and the other port's included, for as long as it holds them. With both initiators holding WVALID low for 200 to 400 cycles at a time, the BIST took no beat in 15 stretches of 210 to 398 cycles (top_online_share_w_gaps, make test).
 weakness  Idle refill in W gaps               A write head that waits for W holds back the idle refill only in a cycle in which the controller holds a W beat. In a cycle in which the write data stage at the controller port is empty for a moment, for example while the beat select waits for a fragment's beat still in its port's registers, such a head lets the bucket gain a whole token. share_win_share_write_backpressure measured 12.45% to 12.54% with mission writes only (make test), so the effect was not seen at the target. The ID limit and local responder terms follow the held back W of the cycle before, so such a head can also let the bucket gain one whole token in the cycle in which the initiator resumes W.

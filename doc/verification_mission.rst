@@ -98,8 +98,10 @@ port always has a request at its head.
 The Owerri-MBIST interface specification (section 10.3) counts only cycles
 in which the controller's ready is high and, for AW, the write-order queue has
 room. The queue cannot be seen at the ports, so its fill count is read from
-the block, the one signal inside ow_top that the monitor reads. Two waits are
-measured on each port and channel, and both are held to 12 cycles.
+the block. So are the room of each port's local responders, the window commit
+pulse and whether the block is offline, for the two rules given below. Two
+waits are measured on each port and channel, and both are held to 12
+cycles.
 
 - The port wait counts cycles in which the request is valid and not ready at
   the mission port. For AW a cycle counts only when every earlier burst of
@@ -107,7 +109,10 @@ measured on each port and channel, and both are held to 12 cycles.
   or has been taken. Behind earlier bursts that still have fragments to send,
   a cycle counts only when it counts for the fragment at the head, the bound
   is 12 cycles for each such fragment, and the wait does not enter the
-  longest port wait.
+  longest port wait. A cycle in which the port's local responder of the
+  channel is full does not count, because the ports do not show which
+  fragments will be refused, and a refused fragment counts only cycles with
+  room in that responder.
 - The head wait counts, for the oldest fragment of a port and channel that
   has not yet appeared on ``ddr_axi``, the cycles until it appears there. For
   AW a cycle counts only after the port has taken a W beat of the fragment. A
@@ -115,7 +120,12 @@ measured on each port and channel, and both are held to 12 cycles.
   the controller without their answer is not counted. That count never
   exceeds the port's own, so the measured wait is never shorter than the
   specified one. A fragment answered locally is taken by the responder at a
-  cycle that cannot be seen, so its head wait is not judged.
+  cycle that cannot be seen, so its head wait is not judged. A window commit
+  or a change into or out of offline mode can turn a waiting fragment from
+  refused to forwarded, and its wait at the controller port then starts
+  again (interface specification, section 10.3). The ports do not show which
+  heads it turned, so the head wait of every fragment starts again in the
+  cycle after a commit pulse or such a mode change.
 
 2.3 Resets
 ----------
@@ -406,8 +416,27 @@ top_online_share_slow_r           As top_online_share_slow_w with a read-only
                                   a controller that presents due R beats in 30% of
                                   cycles at random and keeps WREADY high
 top_online_share_slow_r_uneven    The same at weights (4,1)
+top_online_share_slow_r_2_1       The same at weights (2,1), and likewise
+                                  top_online_share_slow_r_1_2 (1,2),
+                                  top_online_share_slow_r_3_1 (3,1),
+                                  top_online_share_slow_r_1_4 (1,4) and
+                                  top_online_share_slow_r_4_2 (4,2, seed 2)
 top_online_share_slow_ar          As top_online_share_slow_r with ARREADY high in
                                   30% of cycles and R beats presented as soon as due
+top_online_share_slow_ar_4_1      The same at weights (4,1), and likewise
+                                  top_online_share_slow_ar_1_4 (1,4) and
+                                  top_online_share_slow_ar_3_1 (3,1, seed 3)
+top_online_share_slow_aw_4_1      As top_online_share_slow_w with a write-only
+                                  element of one w0 looped over the same range,
+                                  AWREADY high in 30% of the cycles in which the
+                                  controller has room and WREADY always high, at
+                                  weights (4,1), and likewise
+                                  top_online_share_slow_aw_1_4 (1,4)
+top_online_share_slow_b_4_1       As top_online_share_slow_aw_4_1 with AWREADY
+                                  high while the controller has room and due B
+                                  responses presented in 30% of cycles, at weights
+                                  (4,1), and likewise top_online_share_slow_b_1_4
+                                  (1,4)
 top_online_diag_full_rate         MODE diagnostic, SHARE 255, no mission traffic,
                                   streaming controller. A write-only and then a
                                   read-only element over 4,096 steps (two rows of

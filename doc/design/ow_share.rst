@@ -118,13 +118,30 @@ from the copy, the copy is reloaded and the balance is set to 1 or 0 on its
 side of zero, which can only shorten what a waiting head has ahead of it.
 
 Each port's head has a counter of the counted cycles of the interface
-specification, section 10.3, cleared by its grant or when the port has no
-head. The grants ahead of the head are zero when its port goes first, and
+specification, section 10.3, cleared by its grant and set to one while the
+port has no head, for the cycle between a burst's handshake at the port and
+its arrival at the head. The grants ahead of the head are zero when its port goes first, and
 otherwise the steps of the other port's weight that carry the balance
-across zero, at most four, from a short loop over the balance. A head
-blocks the BIST while the counter plus the grants ahead is 9 or more, unless
-its ID is at the outstanding limit or its local responder is full. The BIST
-is granted when it asks and no head blocks it. A grant to a refused request
+across zero, at most four, from a short loop over the balance. Each port
+also has a counter of the wait to the controller port, cleared in the cycle
+the controller takes one of the port's forwarded requests and set to 1
+while the port has no forwarded head and none of its requests in the
+controller stage. A small count per port of its requests in the stage,
+raised by its forwarded grants and lowered by the controller's handshakes
+with its source field, tells whether that counter belongs to the head. A
+head blocks the BIST when its counted wait plus the grants ahead is 11 or
+more, or, when it is forwarded and none of its port's requests is in the
+stage, when its wait to the controller port plus the grants ahead plus the
+stage's fill is 11 or more. An empty stage counts as one there, because a
+grant into it reaches the controller a cycle later. A refused head blocks
+the BIST at 10 and is then at its deadline, and a refused head at its
+deadline is granted ahead of the port that goes first unless that port's
+head blocks the BIST, which leaves the balance alone. A refused head counts
+cycles without the controller's ready, in which other grants can fill the
+stage, so without these two rules a commit or a mode change that forwards
+it could cost it a thirteenth counted cycle. A head at its ID's outstanding
+limit or with its local responder full blocks nothing. The BIST is granted
+when it asks and no head blocks it. A grant to a refused request
 is its acceptance into the local responder, and a grant to a forwarded
 request pushes it into a two-slot controller stage. The grant is computed
 from registered buffer heads and counts in one cycle. The firewall decision
@@ -134,19 +151,25 @@ A BIST grant or a grant ahead costs a waiting head at most one counted
 cycle. A grant in a cycle with the controller ready is that cycle, and a
 grant in a cycle without it can fill the stage's skid slot, which costs
 the head the next ready cycle, in which no forwarded request can ask. While
-a head waits the counter plus the grants ahead therefore rises only through
-BIST grants, and only below 9, so the head is granted with at most 9
-counted cycles, within the bound of 12 (proof wait_arb, with the weights
-changing in any cycle).
+a head waits the counted wait plus the grants ahead therefore rises only
+through BIST grants, and only below 11, so the head is granted by its
+twelfth counted cycle. The second sum bounds in the same way the cycles
+until the controller takes the head, with each request in the stage as one
+more request ahead. Both bounds of 12 are proved on the arbiter and the
+controller stage with the weights changing in any cycle and the refusal of a
+head changing in any cycle but the one after another change (proof
+wait_arb).
+Where every counted cycle carries a grant, a port of weight 1 beside one of
+weight 4 is granted once in twelve grants and the BIST seven times.
 
 3 Fragments
 ===========
 
 Each mission port cuts its AR and AW bursts into fragments ahead of the
-arbiters. An INCR burst of more than ``FRAGMENT_BEATS`` (two) beats with ``lock``
-clear becomes fragments of two beats, the last of one or two. Fragment *k*
-after the first starts at the burst address aligned down to the beat size
-plus 2\ *k* beats, so only address bits below 12 change. Every other burst is sent as one
+arbiters. An INCR burst of more than ``FRAGMENT_BEATS`` (one) beat with
+``lock`` clear becomes fragments of one beat. Fragment *k* after the first
+starts at the burst address aligned down to the beat size plus *k* beats,
+so only address bits below 12 change. Every other burst is sent as one
 fragment. The fragment head is a register loaded from the two-slot burst
 buffer, which the arbiters and the firewall decode see directly. The next
 fragment's address, ``len`` and ``last_fragment`` bit are computed from the
@@ -196,8 +219,9 @@ worst response          2 x 16       per port, B side only
 The checkers ``ow_share_chk_frag``, ``ow_share_chk_frag_track`` and
 ``ow_share_chk_frag_local`` are bound into ow_share_port, ow_share_track and
 ow_share_local. They check that a head changes only on its grant, that an
-INCR fragment has at most two beats and every fragment before the last has
-two, that the next fragment stays in its 4 KB page and is aligned, the
+INCR fragment has one beat and every fragment before the last has one, that
+the beats left fall by the beats of each new fragment, that the next
+fragment stays in its 4 KB page and is aligned, the
 balance range, that an eligible AW has a beat in the port, the W beat index
 against its entry, that the master's ``wlast`` ends a fragment, that a B
 never leaves before its burst's ``wlast`` was taken, that no
@@ -683,8 +707,10 @@ Test                      Case
 ========================  ===================================================
 ``pass_through``          online, every burst type, lengths 1 to 64, random
                           IDs, BIST reads and writes mixed in
-``offline_drain``         switch to offline with transactions in flight,
-                          ``mission_drained``, BIST with ``run_active``
+``offline_drain``         switch to offline with FIXED and WRAP bursts in
+                          flight, local and controller R beats of other IDs
+                          interleaved at each port, ``mission_drained``, BIST
+                          with ``run_active``
 ``mixed_errors_one_id``   mode toggled under traffic on one ID a port, SLVERR
                           and forwarded responses in one ID's order
 ``stray_responses``       nine strays on every source and channel
@@ -696,11 +722,20 @@ Test                      Case
 ``grant_wait_bound``      both ports and the BIST saturating, four weight
                           pairs
 ``grant_hold_back``       offline and online without windows, both ports and
-                          the BIST saturating, four fixed weight pairs, then
-                          300 PORT_WEIGHT changes at random cycles, then the
-                          controller's W ready low for 60 to 200 cycles at a
-                          time, every mission and BIST grant and every BIST
-                          refusal against a reference of the arbitration rule
+                          the BIST saturating with 1- and 2-beat bursts, four
+                          fixed weight pairs, then 300 PORT_WEIGHT changes at
+                          random cycles, then the controller's W ready low for
+                          60 to 200 cycles at a time, every mission and BIST
+                          grant and every BIST refusal against a reference of
+                          the arbitration rule with both hold-back sums, a
+                          head after a cycle without one starting at one
+                          counted cycle, refused heads blocking at 10 and
+                          granted at their deadline ahead of the port that
+                          goes first, at least one such grant, every head
+                          granted by its twelfth counted cycle and taken by
+                          the controller within 12 cycles of its wait to the
+                          controller port, longest BIST run past a waiting
+                          head reported
 ``bist_streaming``        offline BIST reads, then writes, controller always
                           ready, R after 80 cycles and B after 40
 ``axi_master_ports``      cocotbext-axi masters on both ports, burst writes
@@ -753,15 +788,15 @@ Test                            Case
                                 always high, bursts of 1 or 2 beats or up to 64,
                                 AW, W and B stalled 20% of cycles, BIST fraction
                                 as in ``share_saturated``
-``share_withheld_write_data``   a port that sends one W beat of a 16-beat write
-                                and holds back the rest while the other port
-                                writes at full rate, BIST reads granted at least
-                                500 times in 2,000 cycles
-``share_withheld_stage_full``   a port that sends one W beat of a 2-beat write,
-                                a controller that takes no AW before the W beats
-                                of earlier AWs, the other port's 1-beat writes
-                                filling the AW stage, BIST reads granted at least
-                                500 times in 2,000 cycles
+``share_withheld_write_data``   a port that sends one W beat of a 16-beat WRAP
+                                write, granted whole, and holds back the rest
+                                while the other port writes at full rate, BIST
+                                reads granted at least 500 times in 2,000 cycles
+``share_withheld_stage_full``   a port that sends one W beat of a 2-beat WRAP
+                                write, granted whole, a controller that takes no
+                                AW before the W beats of earlier AWs, the other
+                                port's 1-beat writes filling the AW stage, BIST
+                                reads granted at least 500 times in 2,000 cycles
 ``share_untaken_other_port``    a port with 8 reads and RREADY low, the other
                                 port saturating AR on 16 IDs with a controller
                                 queue of 32, BIST writes granted at least 500
@@ -781,17 +816,18 @@ Test                            Case
 ``share_worder_newer_head``     as ``share_worder_sent``, with a 1-beat TM write
                                 after each 2-beat one whose W waits 40 cycles,
                                 checked while only that newer write lacks W
-``share_limit_worder_held``     a TM write granted with its first W beat and
-                                the rest held back, 62 CPU writes of one ID at
-                                the controller, a 63rd whose W beat waits behind
-                                the TM fragment and a 64th at the ID limit, BIST
-                                reads granted at least 500 times in 2,000 cycles
+``share_limit_worder_held``     a 2-beat TM WRAP write granted whole with its
+                                first W beat and the second held back, 62 CPU
+                                writes of one ID at the controller, a 63rd whose
+                                W beat waits behind the TM write and a 64th at
+                                the ID limit, BIST reads granted at least 500
+                                times in 2,000 cycles
 ``share_local_worder_held``     a TM write held back as above, a slow CPU write
                                 and three refused writes of its ID, a CPU write
                                 of that ID whose W beat waits behind the TM
-                                fragment, a refused write in the last local
-                                slot and one more refused write waiting, BIST
-                                reads granted at least 500 times in 2,000 cycles
+                                write, a refused write in the last local slot
+                                and one more refused write waiting, BIST reads
+                                granted at least 500 times in 2,000 cycles
 ``bucket_wait_bound``           BIST saturating at share 255 and 32, three weight
                                 pairs, longest grant wait
 ``window_moves``                twelve commits that move, shrink, remove and add
@@ -822,11 +858,11 @@ specification, section 10.3.
 ============================  ================  =====  ======  =====  ======
 Test                          BIST fraction     TM AR  CPU AR  TM AW  CPU AW
 ============================  ================  =====  ======  =====  ======
-``share_saturated``           12.45% to 12.55%  5      5       1      1
-``share_stalled``             12.45% to 12.56%  5      5       3      3
-``share_unlimited_queue``     12.26% to 12.70%  4      3       2      2
-``share_write_backpressure``  12.46% to 12.54%  none   none    3      2
-``bucket_wait_bound``         not measured      9      9       9      9
+``share_saturated``           12.48% to 12.52%  2      2       2      2
+``share_stalled``             12.46% to 12.56%  4      4       4      4
+``share_unlimited_queue``     11.91% to 13.11%  3      3       3      3
+``share_write_backpressure``  12.46% to 12.55%  none   none    3      2
+``bucket_wait_bound``         not measured      11     11      11     11
 ============================  ================  =====  ======  =====  ======
 
 In the same run ``bist_back_to_back`` gave 0.997 BIST AR grants a cycle and
@@ -848,34 +884,44 @@ queue are left out of the count.
 ========================  =====  ======  =====  ======
 Test                      TM AR  CPU AR  TM AW  CPU AW
 ========================  =====  ======  =====  ======
-``grant_wait_bound``      9      9       6      6
-``delayed_write_data``    none   2       1      2
+``grant_wait_bound``      8      8       7      7
+``delayed_write_data``    none   3       2      2
 ========================  =====  ======  =====  ======
 
 The traffic manager sends no reads in ``delayed_write_data``.
 
-The figures of ``grant_hold_back``, run by the same runner with seed 1, are
-listed in the table below. A run is a series of BIST grants on one channel
-while a mission head waits, and the longest wait is in counted cycles of
-the interface specification, section 10.3.
+The figures of ``grant_hold_back`` on the present RTL come from the test as
+``make test`` runs it, by the same runner on the simulator with seed 1. A
+run of the share list on Verilator gave the same figures. They are listed in
+the table below. A run is a series of BIST grants on one channel while a
+mission head waits. The longest wait and the longest wait to the controller
+port are in counted cycles of the interface specification, section 10.3,
+the first including the cycle that counts as the first of a head's wait.
+A deadline grant goes to a refused head at its deadline ahead of the port
+that goes first.
 
-=======  ==============  =======  =======  =======  ===========
-Mode     Phase           Run on   Run on   Longest  Write-order
-                         AR       AW       wait     queue full
-=======  ==============  =======  =======  =======  ===========
-offline  fixed weights   8        8        9        1,147 cycles
-offline  weight changes  8        9        9        0 cycles
-offline  W ready low     8        8        9        1,834 cycles
-online   fixed weights   8        12       9        1,657 cycles
-online   weight changes  8        11       9        200 cycles
-online   W ready low     8        10       9        1,773 cycles
-=======  ==============  =======  =======  =======  ===========
+=======  ==============  ======  ======  =======  ==========  ========  ============
+Mode     Phase           Run on  Run on  Longest  Longest     Deadline  Write-order
+                         AR      AW      wait     wait to     grants    queue full
+                                                  controller
+=======  ==============  ======  ======  =======  ==========  ========  ============
+offline  fixed weights   9       9       10       none        245       1,259 cycles
+offline  weight changes  9       9       10       none        116       0 cycles
+offline  W ready low     9       8       10       none        15        1,876 cycles
+online   fixed weights   10      15      11       12          0         1,402 cycles
+online   weight changes  10      13      11       12          0         136 cycles
+online   W ready low     10      11      11       12          0         1,761 cycles
+=======  ==============  ======  ======  =======  ==========  ========  ============
 
-The longest wait was the same on AR and AW and at both ports. Of the 300
-weight changes in each mode, 160 offline and 147 online found the AR balance
-outside 0 and 1, and 148 and 106 the AW balance. A head held by its ID limit
-or by a full local responder was seen in one cycle of the run, so the test
-does not exercise the rule that such a head does not hold back the BIST.
+The longest wait was the same on AR and AW and at both ports, and so was the
+longest wait to the controller port. Offline every head is refused, so all
+376 deadline grants came from the offline phases, and online, where every
+head is forwarded, the wait to the controller port alone held the BIST back
+in 214 cycles. Of the 300 weight changes in each mode, 148 offline and 100
+online found the AR balance outside 0 and 1, and 138 and 127 the AW balance.
+No head was held by its ID limit or by a full local responder in the run, so
+the test does not exercise the rule that such a head does not hold back the
+BIST.
 
 The bucket proof (tasks prove and pdr), the firewall proof, the four
 wait_arb and six route_merge tasks of the ``formal`` target and the bounded

@@ -53,16 +53,17 @@ The features below are built and tested.
   before a commit, the old version of each changed window held closed while
   BIST ops of that window remain and released on its own, a check of every
   BIST request against its windows, and a window-change stop.
-* Mission bursts of up to 256 beats cut into two-beat fragments ahead of the
-  arbiters, with their responses merged back into one response per burst.
+* Mission INCR bursts of up to 256 beats cut into one-beat fragments ahead of
+  the arbiters, with their responses merged back into one response per burst.
 * Token-bucket BIST share in steps of 1/256 with a cap of eight tokens, beside
   interleaved weighted round robin between the mission ports. The BIST goes
   ahead of the mission ports unless a waiting mission fragment would then
-  come too close to its bound, so every fragment is granted within 10
-  counted cycles and the BIST can take its share beside a slow controller
-  channel. BIST requests wait in a request stage with their window
-  decisions, so one channel can be granted in consecutive cycles online and
-  in diagnostic mode.
+  miss its bound, so every fragment is granted within 12 counted cycles and
+  taken by the controller within 12 of its wait there. The BIST takes its
+  share beside one controller channel that moves in 30% of cycles, at equal
+  or uneven port weights. BIST requests wait in a request stage with their
+  window decisions, so one channel can be granted in consecutive cycles
+  online and in diagnostic mode.
 * 64-instruction program store with March elements (up or down, column, row
   or bank group fastest, one to six read or write ops with inversion), loops
   nested four deep, row hammering one read at a time and retention pauses.
@@ -95,27 +96,26 @@ The results below come from the make target named in each row.
 | Diagnostic read-only and write-only loops at SHARE 255, no mission traffic, accepted bursts a cycle | at least 0.9 | 0.998 and 0.987 | `make test` (top_online_diag_full_rate) |
 | First six fault classes caught under March C-, log equal to the model | all | all | `make test` (top_march_fault_classes) |
 | Random fault sets classified correctly | at least 190 of 200 | 199 of 200 | `make test` (top_diag_score_1 to 10) |
-| BIST share of data beats at SHARE 32, both ports saturating, every 4,096-cycle window from 4,096 cycles after START | 11.5% to 13.5% | 12.26% to 12.65% | `make test` (top_online_share_reads_1 to top_online_share_ar_r_stalls) |
-| The same against a controller with no queue limit and a slow return | 11.5% to 13.5% | 12.16% to 12.83% | `make test` (top_online_share_slow_reads, top_online_share_slow_writes) |
-| The same with both ports writing and the controller holding AWREADY, WREADY and BVALID low in 20% of cycles, every window from START | 11.5% to 13.5% | 12.46% to 12.74% | `make test` (top_online_share_pushback_1, top_online_share_pushback_2) |
-| The same with one controller channel slow (WREADY, RVALID or ARREADY in 30% of cycles), a write-only or read-only element, weights 4 and 4, 1 and 3, or 1 and 4 with W slow, every window from START | 11.5% to 13.5% | 12.09% to 12.71% | `make test` (top_online_share_slow_w, top_online_share_slow_w_weights, top_online_share_slow_w_uneven, top_online_share_slow_r, top_online_share_slow_ar) |
-| The same with R slow and weights 4 and 1 | 11.5% to 13.5% | 6.66% to 7.44% (missed, see the known issues) | `make test` (top_online_share_slow_r_uneven) |
+| BIST share of data beats at SHARE 32, both ports saturating, every 4,096-cycle window from 4,096 cycles after START | 11.5% to 13.5% | 12.33% to 12.63% | `make test` (top_online_share_reads_1 to top_online_share_ar_r_stalls) |
+| The same against a controller with no queue limit and a slow return | 11.5% to 13.5% | 11.85% to 12.93% | `make test` (top_online_share_slow_reads, top_online_share_slow_writes) |
+| The same with both ports writing and the controller holding AWREADY, WREADY and BVALID low in 20% of cycles, every window from START | 11.5% to 13.5% | 12.45% to 12.74% | `make test` (top_online_share_pushback_1, top_online_share_pushback_2) |
+| The same with one controller channel slow (WREADY, RVALID, ARREADY, AWREADY or BVALID in 30% of cycles), a write-only or read-only element, PORT_WEIGHT equal or as uneven as 4 and 1 or 1 and 4, every window from START | 11.5% to 13.5% | 11.96% to 12.73% | `make test` (top_online_share_slow_w to top_online_share_slow_b_1_4, 18 tests) |
 | Longest mission wait for a grant beside an online run, counted cycles to the controller port | at most 12 | 11 (SHARE 32), 12 (SHARE 255) | `make test` (top_online_wait_online, top_online_wait_share_top) |
 | Longest mission wait for a grant beside a diagnostic run, counted cycles to the controller port | at most 12 | 11 | `make test` (top_online_wait_diagnostic) |
-| Longest mission wait for a grant, counted cycles to the grant | at most 12 | at most 9, for every weight and weight change | `make formal` (wait_arb) |
-| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +836 ps | `make synth` |
-| Cells (registers) | | 328,650 (70,888) | `make synth` |
+| Longest mission wait for a grant, counted cycles to the grant and to the controller port | at most 12 | at most 12 both, for every weight and weight change, and refusal changes no closer than every other cycle | `make formal` (wait_arb) |
+| Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +875 ps | `make synth` |
+| Cells (registers) | | 328,756 (70,912) | `make synth` |
 | Line and branch coverage | at least 90% each | 99.4% and 97.9% | `make coverage` |
 | Mutants of the BIST table killed | every row, at most 2 waived | 39 killed, 1 waived, of 40 rows | `make mutants` |
 | Units routed with no router DRC violation, every net routed, and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | all seven | `make pnr` |
 | Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | +393/+812, +83.4/+15.4 ps | `make pnr UNIT=ow_issue` |
-| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +192/+484, +61.6/+7.0 ps | `make pnr UNIT=ow_share` |
+| Worst slack after routing, ow_share: setup WC/BC, hold WC/BC | at least 0 ps | +96/+431, +67.7/+7.5 ps | `make pnr UNIT=ow_share` |
 | Worst slack after routing, ow_fmap: setup WC/BC, hold WC/BC | at least 0 ps | +271/+351, +39.9/+8.3 ps | `make pnr UNIT=ow_fmap` |
 | Worst slack after routing, ow_cmp: setup WC/BC, hold WC/BC | at least 0 ps | +272/+351, +58.7/+7.0 ps | `make pnr UNIT=ow_cmp` |
 | Worst slack after routing, ow_regs: setup WC/BC, hold WC/BC | at least 0 ps | +225/+322, +31.4/+4.6 ps | `make pnr UNIT=ow_regs` |
 | Worst slack after routing, ow_addr: setup WC/BC, hold WC/BC | at least 0 ps | +788/+966, +35.4/+7.0 ps | `make pnr UNIT=ow_addr` |
 | Worst slack after routing, ow_seq: setup WC/BC, hold WC/BC | at least 0 ps | +271/+344, +22.3/+7.2 ps | `make pnr UNIT=ow_seq` |
-| Hold cells, share of the unit's cell area | | ow_issue 56,560 (25.5%), ow_share 31,780 (13.8%), ow_cmp 14,285 (17.7%), ow_fmap 10,258 (11.7%), ow_regs 5,636 (10.4%), ow_addr 4,059 (30.5%), ow_seq 1,111 (12.1%) | `make pnr` |
+| Hold cells, share of the unit's cell area | | ow_issue 56,560 (25.5%), ow_share 34,753 (15.3%), ow_cmp 14,285 (17.7%), ow_fmap 10,258 (11.7%), ow_regs 5,636 (10.4%), ow_addr 4,059 (30.5%), ow_seq 1,111 (12.1%) | `make pnr` |
 | Routed netlists proved equal to their RTL with no open value | every unit | all seven | `make pnr` |
 | Control outputs known after reset from x, synthesized ow_top | all | all | `make gates` |
 | Offline March C- with stuck-at, transition and coupling faults on the synthesized ow_top, log and counters equal to the model | pass | pass | `make gates` |
@@ -123,15 +123,14 @@ The results below come from the make target named in each row.
 The share figures cover bursts of 1, 4, 16 and 256 beats, reads, writes and
 both, and controller stalls on every channel, with March C- walked bank group
 fastest. Walked column fastest, its mixed elements keep the steps of one row
-in order and take 1.67% to 1.82% (top_online_share_column_walk), as listed in
+in order and take 1.99% to 2.79% (top_online_share_column_walk), as listed in
 the known issues, as does the column-fastest read-then-write rate. The one
-missed fault set is explained there too, and so is the share with R slow at
-weights 4 and 1, where a CPU fragment waits through four traffic manager
-grants for each of its own and leaves the BIST too few grants. The wait
-figures of the tests are measured at the ports, from the cycle after a
-burst's handshake to the fragment's arrival at the controller port, so they
-include the cycles from the grant to that port. The proof counts to the
-grant. The proofs, their sizes and depths
+missed fault set is explained there too, and so are the limits of the share
+beside a channel slower than in the tests and with bursts sent whole. The
+wait figures of the tests are measured at the ports, from the cycle after a
+burst's handshake to the fragment's arrival at the controller port. The
+proof counts both to the grant and to the controller port. The proofs, their
+sizes and depths
 are listed in Owerri-MBIST formal proofs, sections 1 and 6.
 
 Layout runs unit by unit, because the design is about 330,000 cells. Each
