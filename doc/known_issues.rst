@@ -44,7 +44,7 @@ weakness  Idle refill in W gaps               A write head that waits for W hold
 weakness  Full stage behind an initiator      The block cannot tell a controller that keeps AWREADY low until it has the W beats of earlier writes from one whose write queue is full. While the W beats due next belong to a port whose initiator holds them back, and the controller holds no W beat, a full AW stage does not hold back the refill, so the bucket gains whole tokens even where the controller's own queue is full. A full AR stage likewise does not hold it back while a port leaves an R beat untaken in front of the controller's R channel. Both last only while the initiator holds back W or leaves the response untaken. No test measures the share in these cases.
 weakness  Fragment lengths tested             share_fragment_lengths runs INCR bursts of 1 to 72, 125 to 132 and 249 to 256 beats and 16 other lengths, not every length from 1 to 256, to stay within the test time-out on the coverage simulator.
 weakness  Sampled values after a short reset  In the first clock edge after a reset of one cycle the bound checkers of both blocks read $past, $rose and $changed as they stood before the reset. Each such check is gated by a signal that its unit resets, so none can fail falsely, but each is blind in that edge. The checker registers of earlier cycles are reset with the block (top_reset_block_one_cycle, trn_block_reset_one_cycle).
-check     CI time on two cores                One ``.ci/run`` on a clean clone of the present tree, pinned to two of this machine's eight cores, took 37 minutes, while a layout and gate-level run used other cores in its first quarter hour. An earlier run, on the tree before the present arbiter, beside layout, proof and simulation runs on the other six cores, took 82 minutes. No run on an otherwise idle two-core machine was made, so the time of CI on such a machine was not measured.
+check     CI time on two cores                One ``.ci/run`` on a clean clone of the present tree with an empty HOME, pinned to two of this machine's eight cores, took 40 minutes (2,371 s) while the other cores ran nothing heavy. No run on a two-core machine was made, so the time of CI on such a machine was not measured.
 check     Bounded proofs                      The wait bound and response routing of the whole ow_share are proved to 22 and 10 cycles only, at two mission and two BIST IDs, reads of four beats (wait) or one fragment (route), single-beat writes, SHARE zero and no window. The wait bound with windows, SHARE free and online BIST grants (``make formal-online``, outside CI) is bounded at 22 cycles and passes on the present RTL to that depth (57 minutes on two cores). It has no unbounded proof: ``abc pdr`` found neither a proof nor a counterexample within one hour on earlier RTL and was not run again on the present RTL. It reaches the ID limit in no trace. The firewall proof decodes with one fixed map. The per-ID order at the port merge, the free list at 64 and 128 IDs, the firewall, the drain, the bucket and the arbiter wait bound are proved unbounded. The 32-ID free-list task does not decide and is not run.
 weakness  Hold cells                          Every unit carries hold cells, from 10.4% (ow_regs) to 30.5% (ow_addr) of its cell area, and ow_issue 56,560 cells or 25.5% (``make pnr``). An input from another unit may change 100 ps after the edge, the port clock's budget, while the registers sit up to 360 ps down the unit's own clock tree at WC (ow_issue, 104 ps to 360 ps), so such inputs take delay cells, and so do paths between registers far apart on one tree. In ow_addr and ow_issue the flow's hold repair stops at its cap on added cells, so a second repair follows the clock tree. Both repair to 20 ps beyond the constraint.
 weakness  Window model cut down               To finish within five minutes the window model lets each commit change one window only while no set is pending, runs single-fragment mission reads with one outstanding, and checks op ownership through the busy mask instead of per op. Burst merging and the last-beat flag are no longer covered by any protocol model, only by the tests and the per-ID order proof.

@@ -105,7 +105,7 @@ The results below come from the make target named in each row.
 | Longest mission wait for a grant, counted cycles to the grant and to the controller port | at most 12 | at most 12 both, for every weight and weight change, and refusal changes no closer than every other cycle | `make formal` (wait_arb) |
 | Worst setup slack at 320 MHz, slow corner, ideal clocks before placement | at least 0 ps | +875 ps | `make synth` |
 | Cells (registers) | | 328,756 (70,912) | `make synth` |
-| Line and branch coverage | at least 90% each | 99.4% and 97.9% | `make coverage` |
+| Line and branch coverage | at least 90% each | 99.4% and 98.0% | `make coverage` |
 | Mutants of the BIST table killed | every row, at most 2 waived | 39 killed, 1 waived, of 40 rows | `make mutants` |
 | Units routed with no router DRC violation, every net routed, and no negative setup or hold slack at 320 MHz, WC and BC corners | all seven | all seven | `make pnr` |
 | Worst slack after routing, ow_issue: setup WC/BC, hold WC/BC | at least 0 ps | +393/+812, +83.4/+15.4 ps | `make pnr UNIT=ow_issue` |
